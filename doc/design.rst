@@ -1,0 +1,259 @@
+=====================================
+Dibbler-LLC Slice Design Description
+=====================================
+
+1. Pipeline
+===========
+
+A request flows through admission (``dbl_ingress``), two index stages
+(``dbl_idx``), the tag RAM read and the decision stage (``dbl_tag``), and the
+data store (``dbl_data``), which also owns the response port. The trackers and
+the AXI4 master (``dbl_mshr``), the generator, metadata and install engine
+(``dbl_repl``) and the registers (``dbl_csr``) sit beside this path. The ports
+of every unit are fixed in its RTL file, and the records that cross units are
+defined in ``dbl_pkg``.
+
+The unloaded read-hit path is nine cycles. The table below gives the register
+that ends each cycle.
+
+=====  ==============================================  ======================
+Cycle  Work                                            Ends in
+=====  ==============================================  ======================
+1      Port register, partition lookup                 ingress port register
+2      Queue bypass, arbitration                       ``o_adm_req`` register
+3      Index rounds 0 to 2                             ``dbl_perm`` stage 1
+4      Index rounds 3 to 5                             ``o_set`` register
+5      Tag RAM read, tracker search                    RAM output, search result
+6      Compare and decision                            decision outputs
+7      Data RAM read                                   RAM output
+8      Data output register                            read register
+9      Response register                               ``o_rsp_*``
+=====  ==============================================  ======================
+
+Every handshake between units is valid/ready, where a transfer happens in a
+cycle with both high and valid never depends combinationally on ready. Outputs
+named ``o_*_valid`` without a ready are single-cycle pulses that the receiver
+always takes.
+
+2. Admission
+============
+
+The request pool holds ``POOL_SLOTS`` slots. Write data and byte enables of
+both beats live in a one-read one-write RAM read by ``dbl_data`` through the
+pool read port (data one cycle after ``i_pool_rd_en``). A slot is freed when
+``dbl_data`` reports the last response beat of its request
+(``i_rsp_done``), which also returns the request's response room
+(``beats``). ``o_adm_req.full`` is set for a Write or Stash whose 64 byte
+enables are all set.
+
+Tracker credits are counted per partition. Admission adds one to the
+partition's count. ``i_credit_valid`` (a decision that did not turn into a new
+tracker) and ``i_trk_free_valid`` (a tracker retired) each subtract one from
+the named partition. A replay (``i_replay_valid``) is admitted ahead of new
+requests and takes neither a credit nor room. Its record is rebuilt from the
+pool slot with ``replay``, ``trk``, ``gen`` and ``err`` set from the replay
+port.
+
+Same-address order across partition queues uses one comparator per slot
+against the line address at acceptance: a new request is blocked behind the
+youngest unadmitted slot with the same address, and is released when that
+slot is admitted.
+
+3. Index Stages
+===============
+
+``dbl_idx`` instantiates ``dbl_perm`` twice (skew 0 and skew 1 keys, tweak =
+domain). The request record moves with the two stages, and the stages stall
+together when ``i_ready`` is low. ``o_set[s]`` is the low ``SET_W`` bits of
+skew ``s``'s output. The generator key is exported with a one-cycle
+``o_gen_reseed`` pulse whenever it changes.
+
+4. Tag Stage and Decision
+=========================
+
+4.1 Lookup
+----------
+
+Each (skew, way) is one ``dbl_ram_sp`` of ``SETS`` tag words. A lookup reads
+all ``2 * WAYS`` RAMs in the cycle after it leaves ``dbl_idx`` and, in the same
+cycle, drives the tracker search. In the next cycle, the decision compares
+valid, domain and address in every way of both sets.
+
+The tag stage keeps an ordered list of in-flight installs and invalidations
+(``PEND_DEPTH`` = 8 entries). Each entry holds the entry being evicted or
+removed (its *busy* FPTR) and, for an install, the location claimed for the
+new tag. The decision treats every tag whose FPTR equals a busy FPTR as busy
+(no hit, not invalid) and every claimed location as occupied. The oldest entry
+is removed in a cycle with ``i_maint_retire`` high, after its last tag write
+has been presented on the maintenance port in that cycle. A decision that
+needs a new entry stalls while the list is full.
+
+A stalled decision re-reads its two sets and repeats its tracker search in
+every stalled cycle, so its inputs are never older than one cycle. A cycle in
+which the maintenance port is active has no lookup.
+
+4.2 Maintenance port
+--------------------
+
+``i_maint[0]`` and ``i_maint[1]`` each read or write one way of one set. In
+one cycle they name different (skew, way) RAMs. The read data of
+``i_maint[0]`` is on ``o_maint_rdata`` in the next cycle. Maintenance has
+priority over lookups, and ``o_maint_ready`` is low only during the RAM clear.
+
+4.3 Decision
+------------
+
+A decision fires when the decision stage holds a valid lookup and every
+output it needs is ready. The table below gives the outcomes in priority
+order. ``search`` is the tracker search result.
+
+=================================================  ==================================================
+Case                                               Outputs
+=================================================  ==================================================
+Replay with ``search.squash``                      ``DEC_REPLAY_SQUASH``
+Replay with ``err``                                ``DC_RESPOND`` MEM_ERR, ``DEC_REPLAY_DONE``
+Not a replay and ``search.match``                  ``DEC_MERGE`` into ``search.trk``, credit return
+Malformed                                          ``DC_RESPOND`` REQ_ERR, credit return
+Read hit                                           ``DC_READ``, credit or ``DEC_REPLAY_DONE``
+Write or Stash hit                                 ``DC_WRITE`` with respond, ``RC_SET_DIRTY``, credit or ``DEC_REPLAY_DONE``
+Clean-Invalidate hit                               ``RC_INVALIDATE``, ``DEC_ALLOC`` or ``DEC_REPLAY_PRIMARY`` with hit
+Clean-Invalidate miss                              ``DEC_ALLOC`` or ``DEC_REPLAY_PRIMARY``, no install
+Read, Write or Stash miss that installs            draw, ``RC_INSTALL``, ``DEC_ALLOC`` or ``DEC_REPLAY_PRIMARY`` with install
+Read, Write or Stash miss served uncached          ``DEC_ALLOC`` or ``DEC_REPLAY_PRIMARY`` with uncached
+=================================================  ==================================================
+
+A replay never merges: ``dbl_mshr`` excludes its own tracker from the search.
+``DEC_ALLOC`` uses ``i_alloc_trk``. Admission credits guarantee
+``i_alloc_ok`` whenever a non-replay request reaches the decision.
+
+An install takes the generator output with ``o_draw_take`` in the decision
+cycle. A locked draw (``i_draw_locked``) takes the output, stalls one cycle and
+draws again. After four locked draws the request is served uncached. The
+decision assigns ``seq`` (a counter of ``RC_INSTALL`` and ``RC_INVALIDATE``
+commands, starting at 1 after reset) and puts it in both ``rcmd`` and ``dec``.
+Other decisions carry the current (last issued) ``seq`` in ``dec``.
+
+5. Replacement and Install Engine
+=================================
+
+5.1 Draw service
+----------------
+
+``dbl_repl`` runs the generator ahead into a small queue and presents the
+draw for ``i_draw_part`` from the queue head combinationally. ``o_draw_valid``
+is low while the queue is empty. ``o_draw_locked`` compares the drawn entry
+with every ``i_lock_fptr`` whose ``i_lock_valid`` is set. ``o_draw_empty`` is
+set when the partition's bitmap is empty.
+
+5.2 Metadata
+------------
+
+The metadata RAM holds ``{valid, dirty, rptr}`` for each entry. It is split
+into 16 banks so that the clear after reset takes ``ENTRIES / 16`` cycles.
+
+5.3 Commands
+------------
+
+Commands are processed in order. The table below gives the steps of each.
+
+==================  ============================================================
+Command             Steps
+==================  ============================================================
+RC_INSTALL          Read victim metadata. If valid and dirty, read the victim
+                    tag for its address (maintenance read), take a WBB entry
+                    (not owned), send ``DC_VICTIM``. Write the victim tag
+                    invalid (if valid) and the new tag, with
+                    ``o_maint_retire`` in the cycle of the last of these
+                    writes. Write the new metadata (dirty if ``write``). If
+                    ``write``, send ``DC_WRITE`` with respond. Send ``DC_MARK``.
+RC_INVALIDATE       Read metadata of ``fptr``. If dirty, take a WBB entry owned
+                    by ``trk`` with ``addr`` and send ``DC_VICTIM``. Write the
+                    tag at ``rptr`` invalid with ``o_maint_retire``, clear the
+                    metadata, send ``DC_MARK``.
+RC_SET_DIRTY        Write metadata ``{1, 1, rptr}``.
+Release             Read metadata of ``i_rel_fptr``, write its tag invalid,
+                    clear the metadata, pulse ``o_rel_done``. No mark, no retire.
+==================  ============================================================
+
+An install whose victim entry is not valid writes only the new tag. Victim
+and new tag in the same (skew, way) RAM take two cycles.
+
+6. Data Store
+=============
+
+``dbl_data`` executes the commands of its three ports in one order. In a
+cycle where several ports are valid, the install-engine port goes first, then
+the tracker port, then the decision port. Each port is in order. A
+``DC_MARK`` is reported on ``o_mark_valid`` only when every command taken
+before it, on any port, has finished with the data RAMs.
+
+The table below gives the commands.
+
+==================  ============================================================
+Command             Action
+==================  ============================================================
+DC_READ             Read entry ``fptr``, send two response beats OKAY.
+DC_WRITE            Merge the pool slot's enabled bytes into entry ``fptr``
+                    (a full line needs no read). If ``respond``, send one beat.
+DC_VICTIM           Read entry ``fptr`` into WBB entry ``wbb`` (strobes all set).
+DC_MARK             Report ``seq`` when all earlier commands are done.
+DC_RESPOND          Send the response beats of ``op`` with ``status``.
+DC_POOL_TO_WB       Copy the pool slot's beats and byte enables into WBB ``wbb``.
+==================  ============================================================
+
+Read beats (``rbeat_t``) from memory bypass the command order. A beat with
+``fill`` is written into entry ``fptr``. A beat with ``forward`` goes to the
+response port, and both beats of one response leave back to back. Both beats
+of a forwarded response are in the response buffer no more than two cycles
+after the second is taken. ``o_rbeat_ready`` depends only on the data RAMs.
+
+The response buffer holds ``RSP_ROOM`` beats, which is the room admission
+reserves, so no producer waits for the response port. ``o_rsp_done`` names the
+slot and beat count when the last beat of a response leaves the port.
+
+7. Trackers
+===========
+
+7.1 State
+---------
+
+A tracker holds the primary's slot, id, opcode, address, domain, partition,
+the held entry (if it installed), the install ``seq`` and a chain of waiting
+slots in arrival order. At most one active tracker has a given address.
+
+7.2 Search
+----------
+
+The search result in cycle ``c + 1`` reflects every decision up to and
+including cycle ``c``. It matches active trackers by address alone and skips
+the searching replay's own tracker. For a replay it sets ``squash`` when the
+tracker no longer expects that replay (its ``gen`` is stale because a sibling
+replay became primary).
+
+7.3 Memory actions
+------------------
+
+A tracker acts on memory only when every install and invalidation with
+``seq`` at or below its own has been marked (``i_mark_seq`` compared modulo
+2^``SEQ_W``) and no WBB entry holds its address. Its action is the AR for an
+installing or uncached Read or partial Write, ``DC_POOL_TO_WB`` into a WBB
+entry it owns for an uncached Write or Stash, or the response for a
+Clean-Invalidate miss. A WBB entry issues its AW only when its data is
+complete and no older WBB entry holds the same address.
+
+7.4 Replay and retirement
+-------------------------
+
+When the primary has answered (a read's forwarded beats taken by
+``dbl_data``, a partial write's fill written), waiters replay in chain order
+through admission. A partial-write primary replays first. A replay that
+returns ``DEC_REPLAY_DONE`` leaves the chain. ``DEC_REPLAY_PRIMARY`` makes the
+replay the new primary, bumps the tracker's ``gen`` and restarts the chain
+after it, so later replays in flight return ``DEC_REPLAY_SQUASH`` and stay in
+the chain. A tracker retires when its primary is done and its chain is empty,
+and then pulses ``o_trk_free_valid`` with the partition it was charged to (at
+most one a cycle, queued).
+
+On a read error the tracker asks for a release of its entry, answers the
+primary MEM_ERR through ``rbeat`` forwarding, and replays its waiters with
+``err``.

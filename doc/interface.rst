@@ -1,0 +1,609 @@
+==========================================
+Dibbler-LLC Slice Interface Specification
+==========================================
+
+1. Overview
+===========
+
+The Dibbler-LLC slice is one 2 MB bank of a memory-side last-level cache that
+follows *MIRAGE: Mitigating Conflict-Based Cache Attacks with a Practical
+Fully-Associative Design* (USENIX Security 2021). Tags sit in two skews indexed
+by keyed permutations of the line address and the requesting domain. Every
+valid tag points to a data entry, and every valid data entry points back to its
+tag. A miss installs its tag in the less loaded of its two candidate sets and
+takes a data entry drawn at random from its partition's regions, so the line
+that is evicted does not depend on the address installed.
+
+The slice has one clock (``i_clk``) and one synchronous active-low reset
+(``i_rst_n``). It has an upstream request and response channel, an AXI4 master
+to memory, an APB4 register port and one interrupt output.
+
+1.1 Configurations
+------------------
+
+Three geometries are built from the same RTL. The file list of a build sets
+the define that selects one of them in ``dbl_pkg``. The table below gives
+their figures.
+
+=====================  ===========  ===========  ===========
+Figure                 Full size    Layout size  Formal size
+=====================  ===========  ===========  ===========
+Define                 (none)       DBL_CFG_LAYOUT  DBL_CFG_FORMAL
+Capacity               2 MB         128 KB       1 KB
+Data entries (64 B)    32,768       2,048        16
+Entries per region     2,048        128          1
+Sets per skew          2,048        128          4
+Ways per skew          12           12           3
+Trackers               32           32           4
+Write-back entries     16           16           2
+Request pool slots     64           64           8
+=====================  ===========  ===========  ===========
+
+In the rest of this document ``SETS``, ``WAYS``, ``ENTRIES``, ``TRACKERS``,
+``WBB_ENTRIES`` and ``POOL_SLOTS`` stand for the figures of the build.
+``SET_W``, ``WAY_W`` and ``FPTR_W`` are the base-2 logarithms of ``SETS``,
+``WAYS`` rounded up and ``ENTRIES``. ``OFFSET_W`` is ``FPTR_W - 4``.
+
+2. Ports
+========
+
+2.1 Clock and reset
+-------------------
+
+The table below lists the clock and reset.
+
+============  =========  =====  ==========================================
+Port          Direction  Width  Description
+============  =========  =====  ==========================================
+i_clk         in         1      Clock, 400 MHz target
+i_rst_n       in         1      Synchronous reset, active low
+============  =========  =====  ==========================================
+
+2.2 Request channel
+-------------------
+
+A request is one or more beats transferred while ``i_req_valid`` and
+``o_req_ready`` are both high. The beat with ``i_req_last`` high ends the
+request. Fields other than data and byte enables are taken from the first beat.
+The table below lists the request ports.
+
+=============  =========  =====  ==========================================
+Port           Direction  Width  Description
+=============  =========  =====  ==========================================
+i_req_valid    in         1      Beat valid
+o_req_ready    out        1      Beat accepted when high with valid
+i_req_op       in         2      Opcode (section 3.1)
+i_req_addr     in         42     Line address (byte address bits 47:6)
+i_req_domain   in         8      Security domain
+i_req_id       in         8      Requester tag, returned in the response
+i_req_data     in         256    Write data, beat 0 holds bytes 0 to 31
+i_req_be       in         32     Byte enables of the beat
+i_req_last     in         1      Last beat of the request
+=============  =========  =====  ==========================================
+
+``o_req_ready`` is low during reset, during the RAM clear that follows reset,
+until a key set is active (section 6.3) and while the request pool is full. It
+does not depend combinationally on ``i_req_valid``.
+
+2.3 Response channel
+--------------------
+
+A response is one or two beats with the same ``o_rsp_id``. The beats of one
+response leave on consecutive transfers, and ``o_rsp_last`` marks the last.
+The table below lists the response ports.
+
+=============  =========  =====  ==========================================
+Port           Direction  Width  Description
+=============  =========  =====  ==========================================
+o_rsp_valid    out        1      Beat valid
+i_rsp_ready    in         1      Beat taken when high with valid
+o_rsp_id       out        8      Requester tag of the request
+o_rsp_status   out        2      Status (section 3.2)
+o_rsp_data     out        256    Read data, beat 0 holds bytes 0 to 31
+o_rsp_last     out        1      Last beat of the response
+=============  =========  =====  ==========================================
+
+Once ``o_rsp_valid`` is high, the beat and its fields hold until it is taken.
+
+2.4 AXI4 master
+---------------
+
+The memory port is an AXI4 master with 256-bit data, 48-bit byte addresses
+and 5-bit IDs. Every burst is one line: ``AxLEN`` 1, ``AxSIZE`` 5 (32 bytes),
+``AxBURST`` INCR and an address aligned to 64 bytes. The slice drives only the
+signals in the table below. A memory controller that needs ``AxCACHE``,
+``AxPROT``, ``AxLOCK`` or ``AxQOS`` ties them off.
+
+==============  =========  =====  ==========================================
+Port            Direction  Width  Description
+==============  =========  =====  ==========================================
+o_axi_awvalid   out        1      Write address valid
+i_axi_awready   in         1      Write address ready
+o_axi_awid      out        5      Write-back buffer entry
+o_axi_awaddr    out        48     Line address with six zero bits
+o_axi_awlen     out        8      Always 1
+o_axi_awsize    out        3      Always 5
+o_axi_awburst   out        2      Always INCR
+o_axi_wvalid    out        1      Write data valid
+i_axi_wready    in         1      Write data ready
+o_axi_wdata     out        256    Write data
+o_axi_wstrb     out        32     Write strobes
+o_axi_wlast     out        1      Second beat
+i_axi_bvalid    in         1      Write response valid
+o_axi_bready    out        1      Write response ready
+i_axi_bid       in         5      Write response ID
+i_axi_bresp     in         2      Write response
+o_axi_arvalid   out        1      Read address valid
+i_axi_arready   in         1      Read address ready
+o_axi_arid      out        5      Tracker index
+o_axi_araddr    out        48     Line address with six zero bits
+o_axi_arlen     out        8      Always 1
+o_axi_arsize    out        3      Always 5
+o_axi_arburst   out        2      Always INCR
+i_axi_rvalid    in         1      Read data valid
+o_axi_rready    out        1      Read data ready
+i_axi_rid       in         5      Read data ID
+i_axi_rdata     in         256    Read data
+i_axi_rresp     in         2      Read response
+i_axi_rlast     in         1      Last beat of the burst
+==============  =========  =====  ==========================================
+
+Write data of a burst follows the order of the write addresses. Read data of
+different IDs may interleave, and the beats of one ID arrive in order.
+``o_axi_bready`` is high whenever the slice is out of reset. ``o_axi_rready``
+depends only on the data store and is never low for longer than the data store
+needs to write two beats. An ``xRESP`` other than OKAY is an error.
+
+2.5 APB4 slave
+--------------
+
+The register port is an APB4 slave with 32-bit data. Section 7 gives the map.
+The table below lists its ports.
+
+==============  =========  =====  ==========================================
+Port            Direction  Width  Description
+==============  =========  =====  ==========================================
+i_apb_psel      in         1      Select
+i_apb_penable   in         1      Enable
+i_apb_pwrite    in         1      Write
+i_apb_paddr     in         16     Byte address, bits 1:0 ignored
+i_apb_pwdata    in         32     Write data
+i_apb_pstrb     in         4      Write strobes
+i_apb_pprot     in         3      Protection, ignored
+o_apb_prdata    out        32     Read data
+o_apb_pready    out        1      Ready
+o_apb_pslverr   out        1      Error
+==============  =========  =====  ==========================================
+
+Every access completes in its first access-phase cycle (no wait states), and
+``o_apb_pready`` is low only during reset. A write with ``i_apb_pstrb`` other
+than ``4'b1111`` returns PSLVERR and changes nothing.
+
+2.6 Interrupt
+-------------
+
+``o_irq`` is high while any bit of ``IRQ_STATUS`` is set and enabled in
+``IRQ_ENABLE``. It is a level output driven from a register.
+
+3. Requests and Responses
+=========================
+
+3.1 Opcodes
+-----------
+
+A request names a line address and a domain. The table below gives the
+opcodes, the beats each one takes and the beats of its response.
+
+======  ==============  =============  ==============  ==============================
+Code    Name            Request beats  Response beats  Action
+======  ==============  =============  ==============  ==============================
+0       Read            1              2               Returns the domain's copy of the line
+1       Write           2              1               Writes the enabled bytes
+2       Clean-Invalidate 1             1               Writes back and removes the domain's copy
+3       Stash           2              1               Installs the enabled bytes for the domain
+======  ==============  =============  ==============  ==============================
+
+A request whose beat count differs from the table is malformed. Its beats are
+taken up to and including the beat with ``i_req_last``, only the first two are
+kept, and it is answered with the response beats of its opcode and status
+REQ_ERR. It changes no cache or memory state, and it raises the MALFORMED
+interrupt cause.
+
+A Write or Stash is full-line when all 64 of its byte enables are set.
+
+3.2 Response status
+-------------------
+
+The table below gives the status codes.
+
+======  ==========  ==================================================
+Code    Name        Meaning
+======  ==========  ==================================================
+0       OKAY        Completed
+1       MEM_ERR     Memory returned an error on a read or write the request needed
+2       REQ_ERR     Malformed request
+======  ==========  ==================================================
+
+The data of a beat with a status other than OKAY is undefined.
+
+3.3 Read
+--------
+
+A Read of line A by domain D returns domain D's copy of A. When the slice holds
+no copy for D, it reads A from memory, returns the data and installs it for D.
+Copies of one address in two domains are independent. The slice keeps no
+coherence between them, and each can be read, written and written back on its
+own.
+
+3.4 Write and Stash
+-------------------
+
+A Write of line A by domain D merges the enabled bytes into D's copy and marks
+it dirty. When no copy exists, a full-line Write installs the new line without
+reading memory, and a partial Write reads A from memory, installs it and
+merges the bytes. A Stash behaves exactly as a Write and is counted as a
+Stash. Both are answered with one beat after the bytes have been merged.
+
+3.5 Clean-Invalidate
+--------------------
+
+A Clean-Invalidate of line A by domain D acts only on D's copy. When D holds A
+dirty, the line is written to memory and the response waits for the write
+response. When D holds A clean, the copy is removed and the request answered.
+When D holds no copy, the response waits until no write of A to memory is
+pending or queued in the slice, including a write-back that an install in the
+slice has already chosen but not yet queued. The response is OKAY unless a
+write of A that the request waited on returned an error, in which case it is
+MEM_ERR.
+
+After the response of a Clean-Invalidate, memory holds the last data that any
+request of domain D wrote to A before it, and a Read of A by D goes to memory.
+
+3.6 Uncached service
+--------------------
+
+A request that cannot install is served without installing. A Read is
+answered with the data read from memory. A Write or Stash is sent to memory as
+one AXI write burst with the byte enables as strobes and answered after its
+write response. Section 5.6 gives the cases.
+
+4. Ordering
+===========
+
+4.1 Per-address order
+---------------------
+
+Requests are ordered by the cycle in which their first beat is accepted. For
+every line address, responses leave in request order, whatever the domains
+and opcodes. Responses to different line addresses may leave in any order.
+
+A request waits behind every older request to the same line address that
+misses, including one of another domain. A domain can therefore see another
+domain's miss to an address they both use as added latency. The latency is
+bounded by the older request's memory access and is not counted as a
+violation of isolation.
+
+4.2 Memory order
+----------------
+
+At most one AXI write per line address is outstanding, and no read of an
+address is issued while a write of it is outstanding or queued. Write-backs of
+one address reach memory in the order their lines were written. After the
+response of a request, a later request of any domain that reads the address
+from memory sees every write the slice made to it on behalf of earlier
+requests.
+
+5. Placement and Replacement
+============================
+
+5.1 Index function
+------------------
+
+Each skew has a keyed index function, and the victim generator uses the same
+function under its own key. The function ``P(K, T, X)`` maps a 42-bit input
+``X`` under a 64-bit key ``K`` and an 8-bit tweak ``T`` to a 42-bit output. It
+is a bijection on ``X`` for every key and tweak.
+
+In this section ``rotl(v, n)`` rotates a 42-bit value left by ``n mod 42``
+bits, so bit ``i`` of the result is bit ``(i - n) mod 42`` of ``v``, and
+``^`` is exclusive OR. The tweak spread ``TS`` and the high key word ``KH`` are
+42-bit values formed by concatenation, most significant part first::
+
+   TS = { T[1:0], T, T, T, T, T }
+   KH = { K[63:42], K[63:44] }
+
+The round key of round ``r`` (0 to 5) is::
+
+   RK[r] = rotl(K[41:0], 7*r) ^ rotl(KH, 13*r) ^ rotl(TS, 5*r) ^ RC[r]
+
+with the round constants below.
+
+=====  ================
+Round  RC (hexadecimal)
+=====  ================
+0      2B7E151628A
+1      0ED2A6ABF71
+2      158809CF4F3
+3      243F6A8885A
+4      308D313198A
+5      2E0370734A4
+=====  ================
+
+Starting from ``Y = X``, each round ``r`` from 0 to 5 computes::
+
+   Y = Y ^ RK[r]
+   Y = S(Y)
+   Y = Y ^ rotl(Y, 7) ^ rotl(Y, 19)
+
+``S`` replaces each 3-bit group ``Y[3j+2:3j]`` (``j`` from 0 to 13) by the
+value of the table below. The output is ``Y`` after round 5. Rounds 0 to 2
+form the first pipeline stage and rounds 3 to 5 the second.
+
+=====  =  =  =  =  =  =  =  =
+In     0  1  2  3  4  5  6  7
+Out    1  0  3  4  2  6  7  5
+=====  =  =  =  =  =  =  =  =
+
+The set index of line address ``A`` for domain ``D`` in skew ``s`` is
+``P(K_s, D, A)[SET_W-1:0]``, where ``K_0`` and ``K_1`` are the active skew keys.
+
+5.2 Generator
+-------------
+
+The generator output number ``n`` (from 0) is ``G[n] = P(K_g, 0, n)``, with
+``K_g`` the active generator key and ``n`` a 42-bit counter. The counter is
+zero after reset and after every key swap. Only the events below consume
+outputs, one each and in this order for one request:
+
+1. an install, whose first output gives the tie-break bit and the first
+   victim draw;
+2. each victim redraw after a locked draw.
+
+No other event, and no request that does not install, consumes an output.
+A serialized test can therefore predict every placement and victim.
+
+5.3 Install location
+--------------------
+
+A request that misses and may install (section 5.6) counts the invalid usable
+ways of its two indexed sets. Usable ways are ways 0 to ``USABLE_WAYS - 1``. A
+way is invalid when its tag is not valid and no older install has claimed it.
+A valid tag whose data entry is being evicted is counted as neither valid nor
+invalid. The skew with more invalid usable ways is chosen. On a tie the
+random mode takes skew ``G[0]`` (bit 0 of the install's first output), and the
+skew-1 mode takes skew 1. The tag is written into the lowest-numbered invalid
+usable way of the chosen set. When both sets have no invalid usable way the
+install is a conflict.
+
+Lookups match all ``WAYS`` ways whatever ``USABLE_WAYS`` is, so lines in ways
+above the usable count keep hitting until they are removed.
+
+5.4 Victim draw
+---------------
+
+A draw from output ``G`` for partition ``p`` with region bitmap ``B`` (``n``
+regions set, ``n`` from 1 to 16) picks::
+
+   k      = (G[16:1] * n) >> 16          (0 to n-1)
+   region = index of the k-th set bit of B, counted from bit 0 and from k = 0
+   offset = G[16+OFFSET_W:17]
+   entry  = region * 2^OFFSET_W + offset
+
+At the formal size ``OFFSET_W`` is zero and the entry is the region. The drawn
+entry is locked when an active tracker holds it (section 5.5). A locked draw
+is redrawn from the next output. After four locked draws in a row the request
+is served uncached. The drawn entry's current line, if any, is evicted and
+written back when dirty.
+
+5.5 Held entries
+----------------
+
+A tracker that installs holds the entry it drew until it retires. A Read or
+partial Write primary retires after its memory read and its waiters have
+completed. A full-line Write or Stash retires once its data is written. A
+Clean-Invalidate holds the entry of the line it removes until its response.
+
+5.6 When a request does not install
+-----------------------------------
+
+The table below lists the cases in which a miss is served uncached.
+
+===========================================  ===========================
+Case                                         Generator outputs consumed
+===========================================  ===========================
+The partition's region bitmap is empty       none
+Conflict: both indexed sets are full         none
+Four locked draws in a row                   four
+===========================================  ===========================
+
+Relocation and conflict eviction are not built in this release, so every
+conflict is served uncached and counted as a conflict event.
+
+A Clean-Invalidate never installs.
+
+6. Reset, Clear and Keys
+========================
+
+6.1 Reset
+---------
+
+``i_rst_n`` resets all control state of the slice. Requests in flight are
+dropped without response, and AXI transfers in flight are abandoned. The AXI
+slave and the upstream partner must be reset with the slice. RAM contents are
+not reset.
+
+During reset ``o_req_ready``, ``o_rsp_valid``, ``o_axi_awvalid``,
+``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready``, ``o_axi_rready``,
+``o_apb_pready`` and ``o_irq`` are low.
+
+6.2 RAM clear
+-------------
+
+After reset the slice clears the valid bits of every tag and data entry. The
+clear takes ``SETS + 8`` cycles or fewer, and ``STATUS.CLEAR_DONE`` is set when
+it ends. APB accesses are served from the first cycle after reset.
+
+6.3 Keys
+--------
+
+The slice holds an active and a shadow key set. Each set has three 64-bit keys
+(skew 0, skew 1 and generator). Active keys are zero after reset, and the
+shadow set is empty. Software writes the six shadow words and then writes
+``KEY_COMMIT``. When no key set is active, the commit makes the shadow set
+active at once and clears the generator counter. Otherwise the committed set
+waits for a key refresh, which is not built in this release.
+
+The slice accepts no request before the RAM clear has ended and a key set is
+active, so it never serves a request under the reset keys.
+
+7. Registers
+============
+
+All registers are 32 bits wide. Reads of write-only fields return zero.
+Accesses to addresses not in the map return PSLVERR, and writes to read-only
+registers return PSLVERR. A write with an illegal value returns PSLVERR and
+changes nothing. The table below gives the map.
+
+==========  ========================  ======  =========================================
+Address     Name                      Access  Description
+==========  ========================  ======  =========================================
+0x0000      ID                        RO      0x44424C01
+0x0004      CONFIG                    RO      Build geometry
+0x0008      MODE                      RW      Usable ways, relocation, tie-break
+0x000C      CONFLICT_THRESHOLD        RW      Conflict events that start a refresh
+0x0010      STATUS                    RO      Clear, key and engine state
+0x0014      COMMAND                   WO      Refresh command
+0x0018      IRQ_STATUS                RW1C    Interrupt causes
+0x001C      IRQ_ENABLE                RW      Interrupt enables
+0x0020      ERR_ADDR_LO               RO      Write-back error line address, bits 31:0
+0x0024      ERR_ADDR_HI               RO      Write-back error line address, bits 41:32
+0x0040      KEY_SKEW0_LO              WO      Shadow key of skew 0, bits 31:0
+0x0044      KEY_SKEW0_HI              WO      Shadow key of skew 0, bits 63:32
+0x0048      KEY_SKEW1_LO              WO      Shadow key of skew 1, bits 31:0
+0x004C      KEY_SKEW1_HI              WO      Shadow key of skew 1, bits 63:32
+0x0050      KEY_GEN_LO                WO      Shadow generator key, bits 31:0
+0x0054      KEY_GEN_HI                WO      Shadow generator key, bits 63:32
+0x0058      KEY_COMMIT                WO      Bit 0 commits the shadow set
+0x0100+16p  PART_REGIONS[p]           RW      Region bitmap of partition p
+0x0104+16p  PART_WEIGHT[p]            RW      Arbitration weight of partition p
+0x0108+16p  PART_MIN[p]               RW      Minimum trackers of partition p
+0x010C+16p  PART_MAX[p]               RW      Maximum trackers of partition p
+0x0400+4d   DOMAIN_PART[d]            RW      Partition of domain d
+0x0800      CNT_HITS                  RO      Hits
+0x0804      CNT_MISSES                RO      Misses
+0x0808      CNT_INSTALLS              RO      Installs
+0x080C      CNT_EVICTIONS             RO      Global evictions of valid lines
+0x0810      CNT_WRITEBACKS            RO      Write-backs of dirty lines
+0x0814      CNT_RELOC_ATTEMPTS        RO      Relocation attempts
+0x0818      CNT_RELOC_SUCCESS         RO      Successful relocations
+0x081C      CNT_CONFLICTS             RO      Conflict events since the last key swap
+0x0820      CNT_UNCACHED              RO      Requests served uncached
+0x0824      CNT_REFRESHES             RO      Key refreshes
+0x0828      CNT_MEM_ERRORS            RO      Memory error responses
+0x082C      CNT_STASHES               RO      Stash requests decided
+==========  ========================  ======  =========================================
+
+Counters are 32 bits, wrap at 2^32 and reset to zero.
+
+7.1 Field definitions
+---------------------
+
+The table below gives the fields of the registers that have more than one.
+
+===================  =======  =========================  =======  =============================================
+Register             Bits     Field                      Reset    Description
+===================  =======  =========================  =======  =============================================
+CONFIG               4:0      SETS_LOG2                  build    Base-2 logarithm of sets per skew
+CONFIG               11:8     WAYS                       build    Ways per skew
+CONFIG               20:16    ENTRIES_LOG2               build    Base-2 logarithm of data entries
+CONFIG               31:24    TRACKERS                   build    Trackers
+MODE                 3:0      USABLE_WAYS                WAYS     Legal from min(8, WAYS) to WAYS
+MODE                 5:4      RELOC_ATTEMPTS             0        0 disables relocation, up to 3
+MODE                 8        TIE_SKEW1                  0        1 breaks ties to skew 1, 0 at random
+STATUS               0        CLEAR_DONE                 0        RAM clear has ended
+STATUS               1        KEYS_VALID                 0        A key set is active
+STATUS               2        SHADOW_COMMITTED           0        A committed set waits for a refresh
+STATUS               3        REFRESH_BUSY               0        Key refresh running
+STATUS               4        WALK_BUSY                  0        Region walker running
+COMMAND              0        REFRESH                    0        Starts a key refresh
+IRQ_STATUS/ENABLE    0        MEM_READ_ERR               0        A memory read returned an error
+IRQ_STATUS/ENABLE    1        MEM_WRITE_ERR              0        A memory write returned an error
+IRQ_STATUS/ENABLE    2        MALFORMED                  0        A malformed request was received
+IRQ_STATUS/ENABLE    3        KEY_REQUEST                0        A refresh waits for a committed key set
+PART_REGIONS[p]      15:0     REGIONS                    note 1   Regions owned by partition p
+PART_WEIGHT[p]       3:0      WEIGHT                     1        Grants per round, 1 to 15
+PART_MIN[p]          5:0      MIN                        0        Trackers reserved for partition p
+PART_MAX[p]          5:0      MAX                        TRACKERS Trackers partition p may hold, 1 to TRACKERS
+DOMAIN_PART[d]       3:0      PARTITION                  0        Partition of domain d
+===================  =======  =========================  =======  =============================================
+
+Note 1: partition 0 resets to all 16 regions and the others to none.
+
+The following writes are illegal and return PSLVERR:
+
+* ``USABLE_WAYS`` outside its legal range, or ``RELOC_ATTEMPTS`` above 3;
+* a region bitmap that overlaps another partition's bitmap;
+* a weight of zero, a maximum of zero or above ``TRACKERS``, or a minimum
+  above the partition's maximum;
+* a minimum that makes the sum of all minimums exceed ``TRACKERS - 1``;
+* a ``COMMAND`` write with a bit other than bit 0 set.
+
+``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` capture the line address of the first
+write-back error after ``IRQ_STATUS.MEM_WRITE_ERR`` was last clear.
+
+8. Admission
+============
+
+8.1 Partition queues
+--------------------
+
+Every accepted request takes a pool slot and joins the queue of its domain's
+partition, as ``DOMAIN_PART`` gives it when the first beat is accepted.
+Admission grants one request a cycle by weighted round-robin over the
+partitions whose queue head may be admitted. In each round a partition
+receives up to ``WEIGHT`` grants. Replays of waiting requests are admitted
+ahead of new requests.
+
+A queue head waits while an older request to the same line address has not
+yet been admitted, so a domain moved to another partition never overtakes its
+own older requests.
+
+8.2 Tracker quota
+-----------------
+
+Each admitted request holds one tracker credit until its decision, and a
+request that misses turns its credit into a tracker. Partition ``p`` holds
+``H[p]`` credits and trackers together. It may take a credit while
+``H[p] < MAX[p]`` and either ``H[p] < MIN[p]`` or the free trackers exceed the
+sum over all partitions of ``max(MIN[q] - H[q], 0)``. Because the minimums sum
+to at most ``TRACKERS - 1``, one shared tracker always remains.
+
+8.3 Response room
+-----------------
+
+Each admitted request reserves room for all its response beats and keeps it
+until its last beat leaves the port. The slice holds ``2 * TRACKERS + 32``
+beats of room. A request waits in its queue while its room is not available,
+so a slow response port stalls admission but never a request in flight.
+
+9. Errors
+=========
+
+The table below gives the outcome of each error.
+
+==================================  ==========================================================
+Event                               Outcome
+==================================  ==========================================================
+Error response on a memory read     The line is not installed. The request and every request waiting behind it on the address are answered MEM_ERR in order. MEM_READ_ERR is raised.
+Error response on a write-back      Counted and MEM_WRITE_ERR raised, address captured. Every request waiting for that write is answered MEM_ERR.
+Error response on an uncached write The request is answered MEM_ERR. MEM_WRITE_ERR is raised.
+Malformed request                   Answered REQ_ERR, MALFORMED raised.
+Illegal APB access                  PSLVERR, no state change.
+==================================  ==========================================================
+
+10. Latency and Throughput
+==========================
+
+An unloaded Read hit returns its first response beat 9 cycles after its
+request beat is accepted. The response port carries one beat a cycle. The
+slice accepts one request beat a cycle and decides one request a cycle.

@@ -1,0 +1,13 @@
+rtl/dbl_pkg.sv
+rtl/lib/dbl_ram_sp.sv
+rtl/lib/dbl_ram_2p.sv
+rtl/lib/dbl_fifo.sv
+rtl/lib/dbl_perm.sv
+rtl/dbl_ingress.sv
+rtl/dbl_idx.sv
+rtl/dbl_tag.sv
+rtl/dbl_repl.sv
+rtl/dbl_mshr.sv
+rtl/dbl_data.sv
+rtl/dbl_csr.sv
+rtl/dbl_top.sv

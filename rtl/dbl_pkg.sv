@@ -1,0 +1,344 @@
+// =============================================================================
+// dbl_pkg.sv
+// Shared configuration, types and records of the slice
+// =============================================================================
+
+package dbl_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+
+  // The build selects one of three geometries through its file list define.
+`ifdef DBL_CFG_FORMAL
+  localparam int unsigned SETS        = 4;
+  localparam int unsigned WAYS        = 3;
+  localparam int unsigned ENTRIES     = 16;
+  localparam int unsigned TRACKERS    = 4;
+  localparam int unsigned WBB_ENTRIES = 2;
+  localparam int unsigned POOL_SLOTS  = 8;
+`elsif DBL_CFG_LAYOUT
+  localparam int unsigned SETS        = 128;
+  localparam int unsigned WAYS        = 12;
+  localparam int unsigned ENTRIES     = 2048;
+  localparam int unsigned TRACKERS    = 32;
+  localparam int unsigned WBB_ENTRIES = 16;
+  localparam int unsigned POOL_SLOTS  = 64;
+`else
+  localparam int unsigned SETS        = 2048;
+  localparam int unsigned WAYS        = 12;
+  localparam int unsigned ENTRIES     = 32768;
+  localparam int unsigned TRACKERS    = 32;
+  localparam int unsigned WBB_ENTRIES = 16;
+  localparam int unsigned POOL_SLOTS  = 64;
+`endif
+
+  localparam int unsigned SKEWS       = 2;
+  localparam int unsigned REGIONS     = 16;
+  localparam int unsigned PARTITIONS  = 16;
+  localparam int unsigned DOMAINS     = 256;
+  localparam int unsigned BANKS       = 4;
+  localparam int unsigned LINE_BEATS  = 2;
+
+  // Response room in beats: two per tracker plus the hit pipeline
+  localparam int unsigned RSP_ROOM    = 2 * TRACKERS + 32;
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned ADDR_W      = 42;
+  localparam int unsigned DOM_W       = 8;
+  localparam int unsigned ID_W        = 8;
+  localparam int unsigned BEAT_W      = 256;
+  localparam int unsigned BE_W        = BEAT_W / 8;
+  localparam int unsigned KEY_W       = 64;
+  localparam int unsigned PART_W      = $clog2(PARTITIONS);
+  localparam int unsigned REGION_W    = $clog2(REGIONS);
+  localparam int unsigned SET_W       = $clog2(SETS);
+  localparam int unsigned WAY_W       = $clog2(WAYS);
+  localparam int unsigned FPTR_W      = $clog2(ENTRIES);
+  localparam int unsigned OFFSET_W    = FPTR_W - REGION_W;
+  localparam int unsigned RPTR_W      = 1 + SET_W + WAY_W;
+  localparam int unsigned TRK_W       = $clog2(TRACKERS);
+  localparam int unsigned WBB_W       = $clog2(WBB_ENTRIES);
+  localparam int unsigned SLOT_W      = $clog2(POOL_SLOTS);
+  localparam int unsigned BANK_W      = $clog2(BANKS);
+  localparam int unsigned ROOM_W      = $clog2(RSP_ROOM + 1);
+  localparam int unsigned SEQ_W       = 8;
+  localparam int unsigned WAYCNT_W    = $clog2(WAYS + 1);
+
+  // AXI4 master
+  localparam int unsigned AXI_ID_W    = 5;
+  localparam int unsigned AXI_ADDR_W  = ADDR_W + 6;
+  localparam int unsigned AXI_DATA_W  = BEAT_W;
+
+  // APB4 slave
+  localparam int unsigned APB_ADDR_W  = 16;
+  localparam int unsigned APB_DATA_W  = 32;
+
+  // Counters and events
+  localparam int unsigned CNT_W       = 32;
+
+  // ---------------------------------------------------------------------------
+  // Scalar types
+  // ---------------------------------------------------------------------------
+
+  typedef logic [ADDR_W-1:0]     addr_t;
+  typedef logic [DOM_W-1:0]      dom_t;
+  typedef logic [ID_W-1:0]       id_t;
+  typedef logic [BEAT_W-1:0]     beat_t;
+  typedef logic [BE_W-1:0]       be_t;
+  typedef logic [KEY_W-1:0]      key_t;
+  typedef logic [PART_W-1:0]     part_t;
+  typedef logic [REGION_W-1:0]   region_t;
+  typedef logic [REGIONS-1:0]    bitmap_t;
+  typedef logic [SET_W-1:0]      set_t;
+  typedef logic [WAY_W-1:0]      way_t;
+  typedef logic [FPTR_W-1:0]     fptr_t;
+  typedef logic [TRK_W-1:0]      trk_t;
+  typedef logic [WBB_W-1:0]      wbb_t;
+  typedef logic [SLOT_W-1:0]     slot_t;
+  typedef logic [SEQ_W-1:0]      seq_t;
+  typedef logic [WAYCNT_W-1:0]   waycnt_t;
+
+  // ---------------------------------------------------------------------------
+  // Opcodes and response status
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    OP_READ      = 2'd0,
+    OP_WRITE     = 2'd1,
+    OP_CLEAN_INV = 2'd2,
+    OP_STASH     = 2'd3
+  } op_e;
+
+  typedef enum logic [1:0] {
+    RSP_OKAY     = 2'd0,
+    RSP_MEM_ERR  = 2'd1,
+    RSP_REQ_ERR  = 2'd2
+  } status_e;
+
+  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
+  localparam logic [2:0] AXI_SIZE_BEAT   = 3'd5;
+  localparam logic [7:0] AXI_LEN_LINE    = 8'd1;
+
+  // ---------------------------------------------------------------------------
+  // Stored words
+  // ---------------------------------------------------------------------------
+
+  // Reverse pointer: location of a tag
+  typedef struct packed {
+    logic skew;
+    set_t set;
+    way_t way;
+  } rptr_t;
+
+  // Tag RAM word
+  typedef struct packed {
+    logic  valid;
+    dom_t  dom;
+    addr_t addr;
+    fptr_t fptr;
+  } tag_t;
+
+  // Data-entry metadata word
+  typedef struct packed {
+    logic  valid;
+    logic  dirty;
+    rptr_t rptr;
+  } meta_t;
+
+  // ---------------------------------------------------------------------------
+  // Request record from admission to decision
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    slot_t      slot;
+    op_e        op;
+    addr_t      addr;
+    dom_t       dom;
+    id_t        id;
+    part_t      part;
+    logic       full;
+    logic       malformed;
+    logic       replay;
+    trk_t       trk;
+    logic [1:0] gen;
+    logic       err;
+  } req_t;
+
+  // ---------------------------------------------------------------------------
+  // Decision record to the trackers
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    DEC_ALLOC          = 3'd0,
+    DEC_MERGE          = 3'd1,
+    DEC_REPLAY_DONE    = 3'd2,
+    DEC_REPLAY_PRIMARY = 3'd3,
+    DEC_REPLAY_SQUASH  = 3'd4
+  } dec_kind_e;
+
+  typedef struct packed {
+    dec_kind_e  kind;
+    trk_t       trk;
+    slot_t      slot;
+    op_e        op;
+    addr_t      addr;
+    dom_t       dom;
+    id_t        id;
+    part_t      part;
+    logic       full;
+    logic       hit;
+    logic       install;
+    logic       uncached;
+    fptr_t      fptr;
+    seq_t       seq;
+  } dec_t;
+
+  // ---------------------------------------------------------------------------
+  // Search result from the trackers
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic       match;
+    trk_t       trk;
+    logic       squash;
+  } search_t;
+
+  // ---------------------------------------------------------------------------
+  // Commands to the replacement unit
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    RC_INSTALL    = 2'd0,
+    RC_INVALIDATE = 2'd1,
+    RC_SET_DIRTY  = 2'd2,
+    RC_RELEASE    = 2'd3
+  } rcmd_kind_e;
+
+  typedef struct packed {
+    rcmd_kind_e kind;
+    seq_t       seq;
+    trk_t       trk;
+    fptr_t      fptr;
+    rptr_t      rptr;
+    addr_t      addr;
+    dom_t       dom;
+    logic       dirty;
+    logic       write;
+    slot_t      slot;
+    id_t        id;
+    op_e        op;
+  } rcmd_t;
+
+  // ---------------------------------------------------------------------------
+  // Tag maintenance port
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic  valid;
+    logic  write;
+    rptr_t loc;
+    tag_t  wdata;
+  } maint_op_t;
+
+  // ---------------------------------------------------------------------------
+  // Commands to the data store
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    DC_READ       = 3'd0,
+    DC_WRITE      = 3'd1,
+    DC_VICTIM     = 3'd2,
+    DC_MARK       = 3'd3,
+    DC_RESPOND    = 3'd4,
+    DC_POOL_TO_WB = 3'd5
+  } dcmd_kind_e;
+
+  typedef struct packed {
+    dcmd_kind_e kind;
+    fptr_t      fptr;
+    slot_t      slot;
+    id_t        id;
+    op_e        op;
+    status_e    status;
+    wbb_t       wbb;
+    seq_t       seq;
+    logic       respond;
+  } dcmd_t;
+
+  // Memory read beat handed to the data store
+  typedef struct packed {
+    trk_t       trk;
+    logic       beat;
+    beat_t      data;
+    logic       err;
+    logic       fill;
+    fptr_t      fptr;
+    logic       forward;
+    slot_t      slot;
+    id_t        id;
+  } rbeat_t;
+
+  // Write-back buffer data write
+  typedef struct packed {
+    wbb_t       wbb;
+    logic       beat;
+    beat_t      data;
+    be_t        strb;
+  } wbb_wr_t;
+
+  // Completed response beats returned to admission
+  typedef struct packed {
+    slot_t      slot;
+    logic [1:0] beats;
+  } rsp_done_t;
+
+  // ---------------------------------------------------------------------------
+  // Event pulses to the counters
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic hit;
+    logic miss;
+    logic install;
+    logic global_evict;
+    logic writeback;
+    logic reloc_attempt;
+    logic reloc_success;
+    logic conflict;
+    logic uncached;
+    logic refresh;
+    logic mem_error;
+    logic stash;
+  } events_t;
+
+  // ---------------------------------------------------------------------------
+  // Index function constants
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned PERM_ROUNDS = 6;
+
+  localparam logic [ADDR_W-1:0] PERM_RC [PERM_ROUNDS] = '{
+    42'h2B7E151628A,
+    42'h0ED2A6ABF71,
+    42'h158809CF4F3,
+    42'h243F6A8885A,
+    42'h308D313198A,
+    42'h2E0370734A4
+  };
+
+  localparam logic [2:0] PERM_SBOX [8] = '{
+    3'd1, 3'd0, 3'd3, 3'd4, 3'd2, 3'd6, 3'd7, 3'd5
+  };
+
+  localparam int unsigned PERM_ROT_KEY_LO = 7;
+  localparam int unsigned PERM_ROT_KEY_HI = 13;
+  localparam int unsigned PERM_ROT_TWEAK  = 5;
+  localparam int unsigned PERM_LIN_A      = 7;
+  localparam int unsigned PERM_LIN_B      = 19;
+
+endpackage

@@ -1,0 +1,536 @@
+// =============================================================================
+// dbl_top.sv
+// Dibbler-LLC cache slice top level
+// =============================================================================
+
+module dbl_top
+  import dbl_pkg::*;
+(
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+
+  // Upstream request channel
+  input  logic                      i_req_valid,
+  output logic                      o_req_ready,
+  input  op_e                       i_req_op,
+  input  addr_t                     i_req_addr,
+  input  dom_t                      i_req_domain,
+  input  id_t                       i_req_id,
+  input  beat_t                     i_req_data,
+  input  be_t                       i_req_be,
+  input  logic                      i_req_last,
+
+  // Upstream response channel
+  output logic                      o_rsp_valid,
+  input  logic                      i_rsp_ready,
+  output id_t                       o_rsp_id,
+  output status_e                   o_rsp_status,
+  output beat_t                     o_rsp_data,
+  output logic                      o_rsp_last,
+
+  // AXI4 write address
+  output logic                      o_axi_awvalid,
+  input  logic                      i_axi_awready,
+  output logic [AXI_ID_W-1:0]       o_axi_awid,
+  output logic [AXI_ADDR_W-1:0]     o_axi_awaddr,
+  output logic [7:0]                o_axi_awlen,
+  output logic [2:0]                o_axi_awsize,
+  output logic [1:0]                o_axi_awburst,
+
+  // AXI4 write data
+  output logic                      o_axi_wvalid,
+  input  logic                      i_axi_wready,
+  output logic [AXI_DATA_W-1:0]     o_axi_wdata,
+  output logic [BE_W-1:0]           o_axi_wstrb,
+  output logic                      o_axi_wlast,
+
+  // AXI4 write response
+  input  logic                      i_axi_bvalid,
+  output logic                      o_axi_bready,
+  input  logic [AXI_ID_W-1:0]       i_axi_bid,
+  input  logic [1:0]                i_axi_bresp,
+
+  // AXI4 read address
+  output logic                      o_axi_arvalid,
+  input  logic                      i_axi_arready,
+  output logic [AXI_ID_W-1:0]       o_axi_arid,
+  output logic [AXI_ADDR_W-1:0]     o_axi_araddr,
+  output logic [7:0]                o_axi_arlen,
+  output logic [2:0]                o_axi_arsize,
+  output logic [1:0]                o_axi_arburst,
+
+  // AXI4 read data
+  input  logic                      i_axi_rvalid,
+  output logic                      o_axi_rready,
+  input  logic [AXI_ID_W-1:0]       i_axi_rid,
+  input  logic [AXI_DATA_W-1:0]     i_axi_rdata,
+  input  logic [1:0]                i_axi_rresp,
+  input  logic                      i_axi_rlast,
+
+  // APB4 slave
+  input  logic                      i_apb_psel,
+  input  logic                      i_apb_penable,
+  input  logic                      i_apb_pwrite,
+  input  logic [APB_ADDR_W-1:0]     i_apb_paddr,
+  input  logic [APB_DATA_W-1:0]     i_apb_pwdata,
+  input  logic [APB_DATA_W/8-1:0]   i_apb_pstrb,
+  input  logic [2:0]                i_apb_pprot,
+  output logic [APB_DATA_W-1:0]     o_apb_prdata,
+  output logic                      o_apb_pready,
+  output logic                      o_apb_pslverr,
+
+  // Interrupt
+  output logic                      o_irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Interconnect
+  // ---------------------------------------------------------------------------
+
+  // Configuration
+  part_t [DOMAINS-1:0]              dom_part;
+  bitmap_t [PARTITIONS-1:0]         part_bitmap;
+  logic [PARTITIONS-1:0][3:0]       part_weight;
+  logic [PARTITIONS-1:0][TRK_W:0]   part_min;
+  logic [PARTITIONS-1:0][TRK_W:0]   part_max;
+  waycnt_t                          usable_ways;
+  logic [1:0]                       reloc_attempts;
+  logic                             tie_skew1;
+  logic [CNT_W-1:0]                 conflict_threshold;
+
+  // Keys
+  logic                             key_wr;
+  logic [2:0]                       key_word;
+  logic [31:0]                      key_data;
+  logic                             key_commit;
+  logic                             keys_valid;
+  logic                             shadow_committed;
+  key_t                             gen_key;
+  logic                             gen_reseed;
+
+  // Admission and index
+  logic                             enable;
+  logic                             adm_valid;
+  logic                             adm_ready;
+  req_t                             adm_req;
+  logic                             idx_valid;
+  logic                             idx_ready;
+  req_t                             idx_req;
+  set_t [SKEWS-1:0]                 idx_set;
+
+  // Replays and credits
+  logic                             replay_valid;
+  logic                             replay_ready;
+  slot_t                            replay_slot;
+  trk_t                             replay_trk;
+  logic [1:0]                       replay_gen;
+  logic                             replay_err;
+  logic                             credit_valid;
+  part_t                            credit_part;
+  logic                             trk_free_valid;
+  part_t                            trk_free_part;
+
+  // Tracker search and allocation
+  logic                             search_valid;
+  addr_t                            search_addr;
+  logic                             search_replay;
+  trk_t                             search_trk;
+  logic [1:0]                       search_gen;
+  search_t                          search;
+  logic                             alloc_ok;
+  trk_t                             alloc_trk;
+
+  // Victim draw and locks
+  part_t                            draw_part;
+  logic                             draw_take;
+  logic                             draw_valid;
+  fptr_t                            draw_fptr;
+  logic                             draw_tie;
+  logic                             draw_empty;
+  logic                             draw_locked;
+  logic [TRACKERS-1:0]              lock_valid;
+  fptr_t [TRACKERS-1:0]             lock_fptr;
+
+  // Decisions
+  logic                             dec_valid;
+  dec_t                             dec;
+  logic                             rcmd_valid;
+  logic                             rcmd_ready;
+  rcmd_t                            rcmd;
+  logic                             dec_dcmd_valid;
+  logic                             dec_dcmd_ready;
+  dcmd_t                            dec_dcmd;
+
+  // Maintenance
+  maint_op_t [1:0]                  maint;
+  logic                             maint_ready;
+  tag_t                             maint_rdata;
+  logic                             maint_retire;
+
+  // Release and write-back buffer
+  logic                             rel_valid;
+  logic                             rel_ready;
+  fptr_t                            rel_fptr;
+  logic                             rel_done;
+  logic                             wbb_alloc_valid;
+  logic                             wbb_alloc_ready;
+  wbb_t                             wbb_alloc_idx;
+  addr_t                            wbb_alloc_addr;
+  logic                             wbb_alloc_owned;
+  trk_t                             wbb_alloc_trk;
+  logic                             wbb_wr_valid;
+  wbb_wr_t                          wbb_wr;
+
+  // Data store
+  logic                             rep_dcmd_valid;
+  logic                             rep_dcmd_ready;
+  dcmd_t                            rep_dcmd;
+  logic                             trk_dcmd_valid;
+  logic                             trk_dcmd_ready;
+  dcmd_t                            trk_dcmd;
+  logic                             rbeat_valid;
+  logic                             rbeat_ready;
+  rbeat_t                           rbeat;
+  logic                             mark_valid;
+  seq_t                             mark_seq;
+  logic                             pool_rd_en;
+  slot_t                            pool_rd_slot;
+  beat_t [LINE_BEATS-1:0]           pool_rd_data;
+  be_t [LINE_BEATS-1:0]             pool_rd_be;
+  logic                             rsp_done_valid;
+  rsp_done_t                        rsp_done;
+
+  // Status, errors and events
+  logic                             tag_clear_done;
+  logic                             repl_clear_done;
+  logic                             clear_done;
+  logic                             rd_err;
+  logic                             wr_err;
+  addr_t                            wr_err_addr;
+  logic                             malformed;
+  events_t                          tag_events;
+  events_t                          repl_events;
+  events_t                          mshr_events;
+  events_t                          events;
+
+  assign clear_done = tag_clear_done & repl_clear_done;
+  assign enable     = clear_done & keys_valid;
+  assign events     = tag_events | repl_events | mshr_events;
+
+  // ---------------------------------------------------------------------------
+  // Admission
+  // ---------------------------------------------------------------------------
+
+  dbl_ingress u_ingress (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_req_valid      (i_req_valid),
+    .o_req_ready      (o_req_ready),
+    .i_req_op         (i_req_op),
+    .i_req_addr       (i_req_addr),
+    .i_req_domain     (i_req_domain),
+    .i_req_id         (i_req_id),
+    .i_req_data       (i_req_data),
+    .i_req_be         (i_req_be),
+    .i_req_last       (i_req_last),
+    .i_enable         (enable),
+    .i_dom_part       (dom_part),
+    .i_part_weight    (part_weight),
+    .i_part_min       (part_min),
+    .i_part_max       (part_max),
+    .i_replay_valid   (replay_valid),
+    .o_replay_ready   (replay_ready),
+    .i_replay_slot    (replay_slot),
+    .i_replay_trk     (replay_trk),
+    .i_replay_gen     (replay_gen),
+    .i_replay_err     (replay_err),
+    .o_adm_valid      (adm_valid),
+    .i_adm_ready      (adm_ready),
+    .o_adm_req        (adm_req),
+    .i_credit_valid   (credit_valid),
+    .i_credit_part    (credit_part),
+    .i_trk_free_valid (trk_free_valid),
+    .i_trk_free_part  (trk_free_part),
+    .i_rsp_done_valid (rsp_done_valid),
+    .i_rsp_done       (rsp_done),
+    .i_pool_rd_en     (pool_rd_en),
+    .i_pool_rd_slot   (pool_rd_slot),
+    .o_pool_rd_data   (pool_rd_data),
+    .o_pool_rd_be     (pool_rd_be),
+    .o_malformed      (malformed)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Index functions
+  // ---------------------------------------------------------------------------
+
+  dbl_idx u_idx (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_valid            (adm_valid),
+    .o_ready            (adm_ready),
+    .i_req              (adm_req),
+    .o_valid            (idx_valid),
+    .i_ready            (idx_ready),
+    .o_req              (idx_req),
+    .o_set              (idx_set),
+    .i_key_wr           (key_wr),
+    .i_key_word         (key_word),
+    .i_key_data         (key_data),
+    .i_key_commit       (key_commit),
+    .o_keys_valid       (keys_valid),
+    .o_shadow_committed (shadow_committed),
+    .o_gen_key          (gen_key),
+    .o_gen_reseed       (gen_reseed)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tag store and decision
+  // ---------------------------------------------------------------------------
+
+  dbl_tag u_tag (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_valid         (idx_valid),
+    .o_ready         (idx_ready),
+    .i_req           (idx_req),
+    .i_set           (idx_set),
+    .i_usable_ways   (usable_ways),
+    .i_tie_skew1     (tie_skew1),
+    .o_search_valid  (search_valid),
+    .o_search_addr   (search_addr),
+    .o_search_replay (search_replay),
+    .o_search_trk    (search_trk),
+    .o_search_gen    (search_gen),
+    .i_search        (search),
+    .o_draw_part     (draw_part),
+    .o_draw_take     (draw_take),
+    .i_draw_valid    (draw_valid),
+    .i_draw_fptr     (draw_fptr),
+    .i_draw_tie      (draw_tie),
+    .i_draw_empty    (draw_empty),
+    .i_draw_locked   (draw_locked),
+    .i_alloc_ok      (alloc_ok),
+    .i_alloc_trk     (alloc_trk),
+    .o_dec_valid     (dec_valid),
+    .o_dec           (dec),
+    .o_rcmd_valid    (rcmd_valid),
+    .i_rcmd_ready    (rcmd_ready),
+    .o_rcmd          (rcmd),
+    .o_dcmd_valid    (dec_dcmd_valid),
+    .i_dcmd_ready    (dec_dcmd_ready),
+    .o_dcmd          (dec_dcmd),
+    .o_credit_valid  (credit_valid),
+    .o_credit_part   (credit_part),
+    .i_maint         (maint),
+    .o_maint_ready   (maint_ready),
+    .o_maint_rdata   (maint_rdata),
+    .i_maint_retire  (maint_retire),
+    .o_clear_done    (tag_clear_done),
+    .o_events        (tag_events)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Replacement and install engine
+  // ---------------------------------------------------------------------------
+
+  dbl_repl u_repl (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_draw_part       (draw_part),
+    .i_draw_take       (draw_take),
+    .o_draw_valid      (draw_valid),
+    .o_draw_fptr       (draw_fptr),
+    .o_draw_tie        (draw_tie),
+    .o_draw_empty      (draw_empty),
+    .o_draw_locked     (draw_locked),
+    .i_part_bitmap     (part_bitmap),
+    .i_gen_key         (gen_key),
+    .i_gen_reseed      (gen_reseed),
+    .i_lock_valid      (lock_valid),
+    .i_lock_fptr       (lock_fptr),
+    .i_rcmd_valid      (rcmd_valid),
+    .o_rcmd_ready      (rcmd_ready),
+    .i_rcmd            (rcmd),
+    .i_rel_valid       (rel_valid),
+    .o_rel_ready       (rel_ready),
+    .i_rel_fptr        (rel_fptr),
+    .o_rel_done        (rel_done),
+    .o_maint           (maint),
+    .i_maint_ready     (maint_ready),
+    .i_maint_rdata     (maint_rdata),
+    .o_maint_retire    (maint_retire),
+    .o_wbb_alloc_valid (wbb_alloc_valid),
+    .i_wbb_alloc_ready (wbb_alloc_ready),
+    .i_wbb_alloc_idx   (wbb_alloc_idx),
+    .o_wbb_alloc_addr  (wbb_alloc_addr),
+    .o_wbb_alloc_owned (wbb_alloc_owned),
+    .o_wbb_alloc_trk   (wbb_alloc_trk),
+    .o_dcmd_valid      (rep_dcmd_valid),
+    .i_dcmd_ready      (rep_dcmd_ready),
+    .o_dcmd            (rep_dcmd),
+    .o_clear_done      (repl_clear_done),
+    .o_events          (repl_events)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Miss trackers and memory port
+  // ---------------------------------------------------------------------------
+
+  dbl_mshr u_mshr (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_search_valid    (search_valid),
+    .i_search_addr     (search_addr),
+    .i_search_replay   (search_replay),
+    .i_search_trk      (search_trk),
+    .i_search_gen      (search_gen),
+    .o_search          (search),
+    .o_alloc_ok        (alloc_ok),
+    .o_alloc_trk       (alloc_trk),
+    .i_dec_valid       (dec_valid),
+    .i_dec             (dec),
+    .o_lock_valid      (lock_valid),
+    .o_lock_fptr       (lock_fptr),
+    .o_replay_valid    (replay_valid),
+    .i_replay_ready    (replay_ready),
+    .o_replay_slot     (replay_slot),
+    .o_replay_trk      (replay_trk),
+    .o_replay_gen      (replay_gen),
+    .o_replay_err      (replay_err),
+    .o_trk_free_valid  (trk_free_valid),
+    .o_trk_free_part   (trk_free_part),
+    .i_mark_valid      (mark_valid),
+    .i_mark_seq        (mark_seq),
+    .o_rel_valid       (rel_valid),
+    .i_rel_ready       (rel_ready),
+    .o_rel_fptr        (rel_fptr),
+    .i_rel_done        (rel_done),
+    .i_wbb_alloc_valid (wbb_alloc_valid),
+    .o_wbb_alloc_ready (wbb_alloc_ready),
+    .o_wbb_alloc_idx   (wbb_alloc_idx),
+    .i_wbb_alloc_addr  (wbb_alloc_addr),
+    .i_wbb_alloc_owned (wbb_alloc_owned),
+    .i_wbb_alloc_trk   (wbb_alloc_trk),
+    .i_wbb_wr_valid    (wbb_wr_valid),
+    .i_wbb_wr          (wbb_wr),
+    .o_dcmd_valid      (trk_dcmd_valid),
+    .i_dcmd_ready      (trk_dcmd_ready),
+    .o_dcmd            (trk_dcmd),
+    .o_rbeat_valid     (rbeat_valid),
+    .i_rbeat_ready     (rbeat_ready),
+    .o_rbeat           (rbeat),
+    .o_axi_awvalid     (o_axi_awvalid),
+    .i_axi_awready     (i_axi_awready),
+    .o_axi_awid        (o_axi_awid),
+    .o_axi_awaddr      (o_axi_awaddr),
+    .o_axi_awlen       (o_axi_awlen),
+    .o_axi_awsize      (o_axi_awsize),
+    .o_axi_awburst     (o_axi_awburst),
+    .o_axi_wvalid      (o_axi_wvalid),
+    .i_axi_wready      (i_axi_wready),
+    .o_axi_wdata       (o_axi_wdata),
+    .o_axi_wstrb       (o_axi_wstrb),
+    .o_axi_wlast       (o_axi_wlast),
+    .i_axi_bvalid      (i_axi_bvalid),
+    .o_axi_bready      (o_axi_bready),
+    .i_axi_bid         (i_axi_bid),
+    .i_axi_bresp       (i_axi_bresp),
+    .o_axi_arvalid     (o_axi_arvalid),
+    .i_axi_arready     (i_axi_arready),
+    .o_axi_arid        (o_axi_arid),
+    .o_axi_araddr      (o_axi_araddr),
+    .o_axi_arlen       (o_axi_arlen),
+    .o_axi_arsize      (o_axi_arsize),
+    .o_axi_arburst     (o_axi_arburst),
+    .i_axi_rvalid      (i_axi_rvalid),
+    .o_axi_rready      (o_axi_rready),
+    .i_axi_rid         (i_axi_rid),
+    .i_axi_rdata       (i_axi_rdata),
+    .i_axi_rresp       (i_axi_rresp),
+    .i_axi_rlast       (i_axi_rlast),
+    .o_rd_err          (rd_err),
+    .o_wr_err          (wr_err),
+    .o_wr_err_addr     (wr_err_addr),
+    .o_events          (mshr_events)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Data store and response path
+  // ---------------------------------------------------------------------------
+
+  dbl_data u_data (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_dec_valid      (dec_dcmd_valid),
+    .o_dec_ready      (dec_dcmd_ready),
+    .i_dec_cmd        (dec_dcmd),
+    .i_rep_valid      (rep_dcmd_valid),
+    .o_rep_ready      (rep_dcmd_ready),
+    .i_rep_cmd        (rep_dcmd),
+    .i_trk_valid      (trk_dcmd_valid),
+    .o_trk_ready      (trk_dcmd_ready),
+    .i_trk_cmd        (trk_dcmd),
+    .i_rbeat_valid    (rbeat_valid),
+    .o_rbeat_ready    (rbeat_ready),
+    .i_rbeat          (rbeat),
+    .o_pool_rd_en     (pool_rd_en),
+    .o_pool_rd_slot   (pool_rd_slot),
+    .i_pool_rd_data   (pool_rd_data),
+    .i_pool_rd_be     (pool_rd_be),
+    .o_wbb_wr_valid   (wbb_wr_valid),
+    .o_wbb_wr         (wbb_wr),
+    .o_mark_valid     (mark_valid),
+    .o_mark_seq       (mark_seq),
+    .o_rsp_valid      (o_rsp_valid),
+    .i_rsp_ready      (i_rsp_ready),
+    .o_rsp_id         (o_rsp_id),
+    .o_rsp_status     (o_rsp_status),
+    .o_rsp_data       (o_rsp_data),
+    .o_rsp_last       (o_rsp_last),
+    .o_rsp_done_valid (rsp_done_valid),
+    .o_rsp_done       (rsp_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  dbl_csr u_csr (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_apb_psel           (i_apb_psel),
+    .i_apb_penable        (i_apb_penable),
+    .i_apb_pwrite         (i_apb_pwrite),
+    .i_apb_paddr          (i_apb_paddr),
+    .i_apb_pwdata         (i_apb_pwdata),
+    .i_apb_pstrb          (i_apb_pstrb),
+    .i_apb_pprot          (i_apb_pprot),
+    .o_apb_prdata         (o_apb_prdata),
+    .o_apb_pready         (o_apb_pready),
+    .o_apb_pslverr        (o_apb_pslverr),
+    .o_dom_part           (dom_part),
+    .o_part_bitmap        (part_bitmap),
+    .o_part_weight        (part_weight),
+    .o_part_min           (part_min),
+    .o_part_max           (part_max),
+    .o_usable_ways        (usable_ways),
+    .o_reloc_attempts     (reloc_attempts),
+    .o_tie_skew1          (tie_skew1),
+    .o_conflict_threshold (conflict_threshold),
+    .o_key_wr             (key_wr),
+    .o_key_word           (key_word),
+    .o_key_data           (key_data),
+    .o_key_commit         (key_commit),
+    .i_keys_valid         (keys_valid),
+    .i_shadow_committed   (shadow_committed),
+    .i_clear_done         (clear_done),
+    .i_events             (events),
+    .i_rd_err             (rd_err),
+    .i_wr_err             (wr_err),
+    .i_wr_err_addr        (wr_err_addr),
+    .i_malformed          (malformed),
+    .o_irq                (o_irq)
+  );
+
+endmodule

@@ -1,0 +1,19 @@
+// =============================================================================
+// dbl_ram_2p.sv
+// One-read one-write RAM wrapper
+// =============================================================================
+
+module dbl_ram_2p #(
+  parameter int unsigned DEPTH = 64,
+  parameter int unsigned WIDTH = 64,
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              i_clk,
+  input  logic              i_wr_en,
+  input  logic [ADDR_W-1:0] i_wr_addr,
+  input  logic [WIDTH-1:0]  i_wr_data,
+  input  logic              i_rd_en,
+  input  logic [ADDR_W-1:0] i_rd_addr,
+  output logic [WIDTH-1:0]  o_rd_data
+);
+endmodule
