@@ -30,6 +30,24 @@ Cycle  Work                                            Ends in
 9      Response register                               ``o_rsp_*``
 =====  ==============================================  ======================
 
+Cycle 1 is the cycle in which the request beat is accepted, and its partition
+lookup works on the port inputs. The table below gives each unit's share of
+the unloaded latency, from the cycle its input transfers to the cycle its
+output is valid.
+
+==============  ==============================  =======
+Unit            From, to                        Cycles
+==============  ==============================  =======
+``dbl_ingress`` request beat to ``o_adm_valid``   2
+``dbl_idx``     ``i_valid`` to ``o_valid``        2
+``dbl_tag``     ``i_valid`` to ``o_dcmd_valid``   2
+``dbl_data``    ``i_dec_valid`` to ``o_rsp_valid`` 3
+==============  ==============================  =======
+
+The decision outputs of ``dbl_tag`` (``o_dec``, ``o_rcmd``, ``o_dcmd``,
+``o_credit``) are registers. The data store reads its RAM in the cycle a
+command arrives when its queue is empty.
+
 Every handshake between units is valid/ready, where a transfer happens in a
 cycle with both high and valid never depends combinationally on ready. Outputs
 named ``o_*_valid`` without a ready are single-cycle pulses that the receiver
@@ -122,7 +140,9 @@ Read, Write or Stash miss that installs            draw, ``RC_INSTALL``, ``DEC_A
 Read, Write or Stash miss served uncached          ``DEC_ALLOC`` or ``DEC_REPLAY_PRIMARY`` with uncached
 =================================================  ==================================================
 
-A replay never merges: ``dbl_mshr`` excludes its own tracker from the search.
+A decision that returns a credit for a new request reports ``DEC_REPLAY_DONE``
+instead when the request is a replay. A replay never merges, because
+``dbl_mshr`` excludes its own tracker from the search.
 ``DEC_ALLOC`` uses ``i_alloc_trk``. Admission credits guarantee
 ``i_alloc_ok`` whenever a non-replay request reaches the decision.
 
