@@ -244,9 +244,20 @@ slots in arrival order. At most one active tracker has a given address.
 7.2 Search
 ----------
 
-The search result in cycle ``c + 1`` reflects every decision up to and
-including cycle ``c``. It matches active trackers by address alone and skips
-the searching replay's own tracker. For a replay it sets ``squash`` when the
+A decision made in cycle ``d`` uses the search driven in cycle ``d - 1`` and
+reaches ``i_dec`` in cycle ``d + 1``. The search result presented in cycle
+``c + 1`` therefore reflects every ``i_dec`` presented up to and including
+cycle ``c``, and ``dbl_tag`` covers the one decision still in its own output
+register by comparing with it (an allocation for the same address turns the
+next decision into a merge, and a ``DEC_REPLAY_PRIMARY`` squashes the next
+replay of that tracker). The search matches active trackers by address alone
+and skips the searching replay's own tracker.
+
+``o_alloc_ok``, ``o_alloc_trk``, ``o_lock_valid`` and ``o_lock_fptr`` include
+the effect of the ``i_dec`` presented in the same cycle, so two decisions in a
+row never take the same tracker or draw the same entry. A tracker retires at
+the end of cycle ``R`` only when no search matched it in cycles ``R - 1`` and
+``R``, so every ``DEC_MERGE`` names an active tracker. For a replay it sets ``squash`` when the
 tracker no longer expects that replay (its ``gen`` is stale because a sibling
 replay became primary).
 
