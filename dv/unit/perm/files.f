@@ -1,0 +1,6 @@
+// =============================================================================
+// files.f
+// Extra sources of the permutation testbench
+// =============================================================================
+
+rtl/dbl_idx.sv
