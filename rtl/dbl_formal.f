@@ -8,7 +8,10 @@ rtl/dbl_ingress.sv
 rtl/dbl_idx.sv
 rtl/dbl_tag.sv
 rtl/dbl_repl.sv
+rtl/dbl_mshr_trk.sv
+rtl/dbl_mshr_wbb.sv
 rtl/dbl_mshr.sv
+rtl/dbl_data_rsp.sv
 rtl/dbl_data.sv
 rtl/dbl_csr.sv
 rtl/dbl_top.sv
