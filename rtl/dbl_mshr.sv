@@ -116,4 +116,215 @@ module dbl_mshr
   output addr_t                            o_wr_err_addr,
   output events_t                          o_events
 );
+  // ---------------------------------------------------------------------------
+  // Write-back buffer
+  // ---------------------------------------------------------------------------
+
+  logic [WBB_ENTRIES-1:0]  wbb_busy;
+  addr_t [WBB_ENTRIES-1:0] wbb_addr;
+  logic                    wbb_new_valid;
+  wbb_t                    wbb_new_idx;
+  addr_t                   wbb_new_addr;
+  logic                    wbb_new_owned;
+  trk_t                    wbb_new_trk;
+  logic                    wbb_done_valid;
+  wbb_t                    wbb_done_idx;
+  logic                    wbb_done_err;
+  logic                    wbb_done_owned;
+  trk_t                    wbb_done_trk;
+  logic                    wbb_req_valid;
+  trk_t                    wbb_req_trk;
+  addr_t                   wbb_req_addr;
+  logic                    wbb_req_grant;
+  wbb_t                    wbb_req_idx;
+
+  dbl_mshr_wbb u_wbb (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc_valid (i_wbb_alloc_valid),
+      .o_alloc_ready (o_wbb_alloc_ready),
+      .o_alloc_idx   (o_wbb_alloc_idx),
+      .i_alloc_addr  (i_wbb_alloc_addr),
+      .i_alloc_owned (i_wbb_alloc_owned),
+      .i_alloc_trk   (i_wbb_alloc_trk),
+      .i_req_valid   (wbb_req_valid),
+      .i_req_addr    (wbb_req_addr),
+      .i_req_trk     (wbb_req_trk),
+      .o_req_grant   (wbb_req_grant),
+      .o_req_idx     (wbb_req_idx),
+      .i_wr_valid    (i_wbb_wr_valid),
+      .i_wr          (i_wbb_wr),
+      .o_busy        (wbb_busy),
+      .o_addr        (wbb_addr),
+      .o_new_valid   (wbb_new_valid),
+      .o_new_idx     (wbb_new_idx),
+      .o_new_addr    (wbb_new_addr),
+      .o_new_owned   (wbb_new_owned),
+      .o_new_trk     (wbb_new_trk),
+      .o_done_valid  (wbb_done_valid),
+      .o_done_idx    (wbb_done_idx),
+      .o_done_err    (wbb_done_err),
+      .o_done_owned  (wbb_done_owned),
+      .o_done_trk    (wbb_done_trk),
+      .o_axi_awvalid (o_axi_awvalid),
+      .i_axi_awready (i_axi_awready),
+      .o_axi_awid    (o_axi_awid),
+      .o_axi_awaddr  (o_axi_awaddr),
+      .o_axi_awlen   (o_axi_awlen),
+      .o_axi_awsize  (o_axi_awsize),
+      .o_axi_awburst (o_axi_awburst),
+      .o_axi_wvalid  (o_axi_wvalid),
+      .i_axi_wready  (i_axi_wready),
+      .o_axi_wdata   (o_axi_wdata),
+      .o_axi_wstrb   (o_axi_wstrb),
+      .o_axi_wlast   (o_axi_wlast),
+      .i_axi_bvalid  (i_axi_bvalid),
+      .o_axi_bready  (o_axi_bready),
+      .i_axi_bid     (i_axi_bid),
+      .i_axi_bresp   (i_axi_bresp),
+      .o_wr_err      (o_wr_err),
+      .o_wr_err_addr (o_wr_err_addr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Trackers
+  // ---------------------------------------------------------------------------
+
+  logic                    ar_valid;
+  trk_t                    ar_trk;
+  addr_t                   ar_addr;
+  logic                    r_err;
+
+  assign r_err = (i_axi_rresp != AXI_RESP_OKAY);
+
+  dbl_mshr_trk u_trk (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_search_valid   (i_search_valid),
+      .i_search_addr    (i_search_addr),
+      .i_search_replay  (i_search_replay),
+      .i_search_trk     (i_search_trk),
+      .i_search_gen     (i_search_gen),
+      .o_search         (o_search),
+      .o_alloc_ok       (o_alloc_ok),
+      .o_alloc_trk      (o_alloc_trk),
+      .i_dec_valid      (i_dec_valid),
+      .i_dec            (i_dec),
+      .o_lock_valid     (o_lock_valid),
+      .o_lock_fptr      (o_lock_fptr),
+      .o_replay_valid   (o_replay_valid),
+      .i_replay_ready   (i_replay_ready),
+      .o_replay_slot    (o_replay_slot),
+      .o_replay_trk     (o_replay_trk),
+      .o_replay_gen     (o_replay_gen),
+      .o_replay_err     (o_replay_err),
+      .o_trk_free_valid (o_trk_free_valid),
+      .o_trk_free_part  (o_trk_free_part),
+      .i_mark_valid     (i_mark_valid),
+      .i_mark_seq       (i_mark_seq),
+      .o_rel_valid      (o_rel_valid),
+      .i_rel_ready      (i_rel_ready),
+      .o_rel_fptr       (o_rel_fptr),
+      .i_rel_done       (i_rel_done),
+      .i_wbb_busy       (wbb_busy),
+      .i_wbb_addr       (wbb_addr),
+      .i_wbb_new_valid  (wbb_new_valid),
+      .i_wbb_new_idx    (wbb_new_idx),
+      .i_wbb_new_addr   (wbb_new_addr),
+      .i_wbb_new_owned  (wbb_new_owned),
+      .i_wbb_new_trk    (wbb_new_trk),
+      .i_wbb_done_valid (wbb_done_valid),
+      .i_wbb_done_idx   (wbb_done_idx),
+      .i_wbb_done_err   (wbb_done_err),
+      .i_wbb_done_owned (wbb_done_owned),
+      .i_wbb_done_trk   (wbb_done_trk),
+      .o_wbb_req_valid  (wbb_req_valid),
+      .o_wbb_req_trk    (wbb_req_trk),
+      .o_wbb_req_addr   (wbb_req_addr),
+      .i_wbb_req_grant  (wbb_req_grant),
+      .i_wbb_req_idx    (wbb_req_idx),
+      .o_dcmd_valid     (o_dcmd_valid),
+      .i_dcmd_ready     (i_dcmd_ready),
+      .o_dcmd           (o_dcmd),
+      .o_ar_valid       (ar_valid),
+      .i_ar_ready       (i_axi_arready),
+      .o_ar_trk         (ar_trk),
+      .o_ar_addr        (ar_addr),
+      .i_r_valid        (i_axi_rvalid),
+      .i_r_trk          (trk_t'(i_axi_rid)),
+      .i_r_err          (r_err),
+      .i_r_data         (i_axi_rdata),
+      .o_rbeat_valid    (o_rbeat_valid),
+      .i_rbeat_ready    (i_rbeat_ready),
+      .o_rbeat          (o_rbeat),
+      .o_rd_err         (o_rd_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // AXI4 read address and data
+  // ---------------------------------------------------------------------------
+
+  assign o_axi_arvalid = ar_valid;
+  assign o_axi_arid    = AXI_ID_W'(ar_trk);
+  assign o_axi_araddr  = {ar_addr, 6'b0};
+  assign o_axi_arlen   = AXI_LEN_LINE;
+  assign o_axi_arsize  = AXI_SIZE_BEAT;
+  assign o_axi_arburst = AXI_BURST_INCR;
+  assign o_axi_rready  = i_rbeat_ready;
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  // Read and write errors in one cycle give two counts, so the second is
+  // held back a cycle.
+  logic [1:0] err_owed_r;
+  logic [1:0] err_owed_nxt;
+  logic [2:0] err_sum;
+
+  always_comb begin
+    err_sum      = 3'(err_owed_r) + 3'(o_rd_err) + 3'(o_wr_err);
+    err_owed_nxt = (err_sum == '0) ? 2'd0 : 2'(err_sum - 3'd1);
+    o_events           = '0;
+    o_events.mem_error = (err_sum != '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_owed_r <= '0;
+    end else begin
+      err_owed_r <= err_owed_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_rid_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_rvalid |-> (AXI_ID_W'(trk_t'(i_axi_rid)) == i_axi_rid))
+  else $error("dbl_mshr: read data ID out of range");
+
+  a_rlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_rvalid && o_axi_rready |-> (i_axi_rlast == o_rbeat.beat))
+  else $error("dbl_mshr: read burst length differs from a line");
+
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_arvalid && !i_axi_arready
+    |=> o_axi_arvalid && $stable(
+      o_axi_arid
+  ) && $stable(
+      o_axi_araddr
+  ))
+  else $error("dbl_mshr: read address changed while stalled");
+
+  a_err_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_owed_r != 2'd3)
+  else $error("dbl_mshr: error event backlog");
+`endif
+
 endmodule

@@ -1,0 +1,1340 @@
+// =============================================================================
+// tb_mshr.sv
+// Unit testbench of the miss trackers and write-back buffer
+// =============================================================================
+
+module tb_mshr;
+  import dbl_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Testbench settings
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned CACHE_ENTRIES = 6;
+  localparam int unsigned ADDRS = 16;
+  localparam int unsigned TIMEOUT = 400000;
+
+  typedef logic [2*BEAT_W-1:0] line_t;
+  typedef logic [2*BE_W-1:0] lbe_t;
+
+  typedef struct packed {
+    op_e     op;
+    addr_t   addr;
+    dom_t    dom;
+    id_t     id;
+    part_t   part;
+    logic    full;
+    line_t   data;
+    lbe_t    strb;
+    status_e exp_status;
+    logic    check_data;
+    line_t   exp_data;
+  } pool_t;
+
+  typedef struct packed {
+    logic    replay;
+    slot_t   slot;
+    trk_t    trk;
+    logic [1:0] gen;
+    logic    err;
+  } look_t;
+
+  typedef struct packed {
+    seq_t    seq;
+    logic    victim;
+    addr_t   victim_addr;
+    fptr_t   victim_fptr;
+    logic    owned;
+    trk_t    trk;
+    logic    fill_write;
+    slot_t   slot;
+    fptr_t   fptr;
+  } job_t;
+
+  typedef struct packed {
+    wbb_t    wbb;
+    logic    beat;
+    beat_t   data;
+    be_t     strb;
+  } wq_t;
+
+  typedef struct packed {
+    trk_t    id;
+    addr_t   addr;
+    int      ready;
+    logic    err;
+    logic    beat;
+  } rd_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    addr_t   addr;
+  } aw_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    int      ready;
+    logic    err;
+  } b_t;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+
+  logic                       clk;
+  logic                       rst_n;
+
+  logic                       search_valid;
+  addr_t                      search_addr;
+  logic                       search_replay;
+  trk_t                       search_trk;
+  logic [1:0]                 search_gen;
+  search_t                    search;
+  logic                       alloc_ok;
+  trk_t                       alloc_trk;
+  logic                       dec_valid;
+  dec_t                       dec;
+  logic [TRACKERS-1:0]        lock_valid;
+  fptr_t [TRACKERS-1:0]       lock_fptr;
+  logic                       replay_valid;
+  logic                       replay_ready;
+  slot_t                      replay_slot;
+  trk_t                       replay_trk;
+  logic [1:0]                 replay_gen;
+  logic                       replay_err;
+  logic                       trk_free_valid;
+  part_t                      trk_free_part;
+  logic                       mark_valid;
+  seq_t                       mark_seq;
+  logic                       rel_valid;
+  logic                       rel_ready;
+  fptr_t                      rel_fptr;
+  logic                       rel_done;
+  logic                       wbb_alloc_valid;
+  logic                       wbb_alloc_ready;
+  wbb_t                       wbb_alloc_idx;
+  addr_t                      wbb_alloc_addr;
+  logic                       wbb_alloc_owned;
+  trk_t                       wbb_alloc_trk;
+  logic                       wbb_wr_valid;
+  wbb_wr_t                    wbb_wr;
+  logic                       dcmd_valid;
+  logic                       dcmd_ready;
+  dcmd_t                      dcmd;
+  logic                       rbeat_valid;
+  logic                       rbeat_ready;
+  rbeat_t                     rbeat;
+  logic                       awvalid;
+  logic                       awready;
+  logic [AXI_ID_W-1:0]        awid;
+  logic [AXI_ADDR_W-1:0]      awaddr;
+  logic [7:0]                 awlen;
+  logic [2:0]                 awsize;
+  logic [1:0]                 awburst;
+  logic                       wvalid;
+  logic                       wready;
+  logic [AXI_DATA_W-1:0]      wdata;
+  logic [BE_W-1:0]            wstrb;
+  logic                       wlast;
+  logic                       bvalid;
+  logic                       bready;
+  logic [AXI_ID_W-1:0]        bid;
+  logic [1:0]                 bresp;
+  logic                       arvalid;
+  logic                       arready;
+  logic [AXI_ID_W-1:0]        arid;
+  logic [AXI_ADDR_W-1:0]      araddr;
+  logic [7:0]                 arlen;
+  logic [2:0]                 arsize;
+  logic [1:0]                 arburst;
+  logic                       rvalid;
+  logic                       rready;
+  logic [AXI_ID_W-1:0]        rid;
+  logic [AXI_DATA_W-1:0]      rdata;
+  logic [1:0]                 rresp;
+  logic                       rlast;
+  logic                       rd_err;
+  logic                       wr_err;
+  addr_t                      wr_err_addr;
+  events_t                    events;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  dbl_mshr u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_search_valid    (search_valid),
+      .i_search_addr     (search_addr),
+      .i_search_replay   (search_replay),
+      .i_search_trk      (search_trk),
+      .i_search_gen      (search_gen),
+      .o_search          (search),
+      .o_alloc_ok        (alloc_ok),
+      .o_alloc_trk       (alloc_trk),
+      .i_dec_valid       (dec_valid),
+      .i_dec             (dec),
+      .o_lock_valid      (lock_valid),
+      .o_lock_fptr       (lock_fptr),
+      .o_replay_valid    (replay_valid),
+      .i_replay_ready    (replay_ready),
+      .o_replay_slot     (replay_slot),
+      .o_replay_trk      (replay_trk),
+      .o_replay_gen      (replay_gen),
+      .o_replay_err      (replay_err),
+      .o_trk_free_valid  (trk_free_valid),
+      .o_trk_free_part   (trk_free_part),
+      .i_mark_valid      (mark_valid),
+      .i_mark_seq        (mark_seq),
+      .o_rel_valid       (rel_valid),
+      .i_rel_ready       (rel_ready),
+      .o_rel_fptr        (rel_fptr),
+      .i_rel_done        (rel_done),
+      .i_wbb_alloc_valid (wbb_alloc_valid),
+      .o_wbb_alloc_ready (wbb_alloc_ready),
+      .o_wbb_alloc_idx   (wbb_alloc_idx),
+      .i_wbb_alloc_addr  (wbb_alloc_addr),
+      .i_wbb_alloc_owned (wbb_alloc_owned),
+      .i_wbb_alloc_trk   (wbb_alloc_trk),
+      .i_wbb_wr_valid    (wbb_wr_valid),
+      .i_wbb_wr          (wbb_wr),
+      .o_dcmd_valid      (dcmd_valid),
+      .i_dcmd_ready      (dcmd_ready),
+      .o_dcmd            (dcmd),
+      .o_rbeat_valid     (rbeat_valid),
+      .i_rbeat_ready     (rbeat_ready),
+      .o_rbeat           (rbeat),
+      .o_axi_awvalid     (awvalid),
+      .i_axi_awready     (awready),
+      .o_axi_awid        (awid),
+      .o_axi_awaddr      (awaddr),
+      .o_axi_awlen       (awlen),
+      .o_axi_awsize      (awsize),
+      .o_axi_awburst     (awburst),
+      .o_axi_wvalid      (wvalid),
+      .i_axi_wready      (wready),
+      .o_axi_wdata       (wdata),
+      .o_axi_wstrb       (wstrb),
+      .o_axi_wlast       (wlast),
+      .i_axi_bvalid      (bvalid),
+      .o_axi_bready      (bready),
+      .i_axi_bid         (bid),
+      .i_axi_bresp       (bresp),
+      .o_axi_arvalid     (arvalid),
+      .i_axi_arready     (arready),
+      .o_axi_arid        (arid),
+      .o_axi_araddr      (araddr),
+      .o_axi_arlen       (arlen),
+      .o_axi_arsize      (arsize),
+      .o_axi_arburst     (arburst),
+      .i_axi_rvalid      (rvalid),
+      .o_axi_rready      (rready),
+      .i_axi_rid         (rid),
+      .i_axi_rdata       (rdata),
+      .i_axi_rresp       (rresp),
+      .i_axi_rlast       (rlast),
+      .o_rd_err          (rd_err),
+      .o_wr_err          (wr_err),
+      .o_wr_err_addr     (wr_err_addr),
+      .o_events          (events)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+
+  int          cycle;
+  int          errors;
+  int          seed;
+  int          done_requests;
+  int          issued_requests;
+
+  // Knobs of the running test
+  int          ready_pct;
+  int          mark_delay;
+  int          rd_latency;
+  int          wr_latency;
+  logic        quiet_source;
+
+  // Request pool and source
+  pool_t       pool         [POOL_SLOTS];
+  logic        slot_busy    [POOL_SLOTS];
+  int          rsp_beats    [POOL_SLOTS];
+  status_e     rsp_status   [POOL_SLOTS];
+  line_t       rsp_data     [POOL_SLOTS];
+  pool_t       new_q        [$];
+  slot_t       order_q      [addr_t][$];
+  int          credits;
+
+  // Reference memory and golden lines
+  line_t       mem          [addr_t];
+  line_t       gold         [addr_t];
+  logic        rd_err_addr  [addr_t];
+  logic        wr_err_addr_set [addr_t];
+  logic        unc_addr     [addr_t];
+
+  // Cache model
+  logic        ent_valid    [CACHE_ENTRIES];
+  logic        ent_dirty    [CACHE_ENTRIES];
+  addr_t       ent_addr     [CACHE_ENTRIES];
+  dom_t        ent_dom      [CACHE_ENTRIES];
+  line_t       ent_data     [CACHE_ENTRIES];
+  int          victim_ptr;
+  seq_t        seq_last;
+  seq_t        mark_last;
+  seq_t        trk_seq      [TRACKERS];
+  logic        trk_active   [TRACKERS];
+  int          allocs;
+  int          frees;
+  int          merges;
+  int          squashes;
+  int          primaries;
+  int          releases;
+
+  // Pipeline of the tag stage
+  logic        look_valid;
+  look_t       look;
+  logic        look_d_valid;
+  look_t       look_d;
+  logic        dec_reg_valid;
+  dec_t        dec_reg;
+
+  // Install engine
+  job_t        job_q        [$];
+  int          job_state;
+  int          job_wait;
+  job_t        job;
+  wq_t         wq           [$];
+  int          rel_wait;
+
+  // Write-back buffer tracking
+  logic        wbb_open     [WBB_ENTRIES];
+  addr_t       wbb_addr_m   [WBB_ENTRIES];
+  int          wbb_order    [WBB_ENTRIES];
+  int          wbb_since    [WBB_ENTRIES];
+  seq_t        wbb_seq      [WBB_ENTRIES];
+  logic        ar_seen;
+  int          wbb_count;
+  int          wbb_queue    [addr_t][$];
+
+  // Memory
+  rd_t         rd_q         [$];
+  aw_t         aw_q         [$];
+  aw_t         aw_open      [$];
+  b_t          b_q          [$];
+  logic        w_beat;
+  line_t       w_line;
+  lbe_t        w_strb;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic line_t init_line(input addr_t addr);
+    line_t value;
+    for (int i = 0; i < 16; i++) begin
+      value[i*32+:32] = addr[31:0] ^ (32'h9E37_79B9 * (i + 1));
+    end
+    return value;
+  endfunction
+
+  function automatic line_t merge_line(input line_t old, input line_t data, input lbe_t strb);
+    line_t value;
+    value = old;
+    for (int i = 0; i < 2 * BE_W; i++) begin
+      if (strb[i]) begin
+        value[i*8+:8] = data[i*8+:8];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic line_t rand_line();
+    line_t value;
+    for (int i = 0; i < 16; i++) begin
+      value[i*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic line_t mem_line(input addr_t addr);
+    return mem.exists(addr) ? mem[addr] : init_line(addr);
+  endfunction
+
+  function automatic line_t gold_line(input addr_t addr);
+    return gold.exists(addr) ? gold[addr] : init_line(addr);
+  endfunction
+
+  function automatic logic coin(input int pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic int find_line(input addr_t addr, input dom_t dom);
+    for (int e = 0; e < CACHE_ENTRIES; e++) begin
+      if (ent_valid[e] && ent_addr[e] == addr && ent_dom[e] == dom) begin
+        return e;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic logic entry_locked(input int e);
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (lock_valid[t] && lock_fptr[t] == fptr_t'(e)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Entries of younger installs may appear while a read address waits for
+  // the port, and they only hold lines of other domains.
+  function automatic logic wbb_holds(input addr_t addr, input seq_t seq);
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      if (wbb_open[e] && wbb_addr_m[e] == addr && $signed(wbb_seq[e] - seq) <= 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) begin
+      $display("ERROR cycle %0d: %s", cycle, msg);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Request source
+  // ---------------------------------------------------------------------------
+
+  task automatic issue(input op_e op, input addr_t addr, input dom_t dom, input logic full,
+                       input status_e exp_status, input logic check_data);
+    pool_t request;
+    lbe_t  strb;
+    request            = '0;
+    request.op         = op;
+    request.addr       = addr;
+    request.dom        = dom;
+    request.id         = id_t'($urandom);
+    request.part       = part_t'(dom);
+    request.full       = full;
+    request.data       = rand_line();
+    strb               = full ? '1 : {$urandom, $urandom};
+    request.strb       = (op == OP_WRITE || op == OP_STASH) ? strb : '0;
+    request.exp_status = exp_status;
+    request.check_data = check_data && (exp_status == RSP_OKAY);
+    if (op == OP_READ) begin
+      request.exp_data = gold_line(addr);
+    end
+    if ((op == OP_WRITE || op == OP_STASH) && exp_status == RSP_OKAY) begin
+      gold[addr] = merge_line(gold_line(addr), request.data, request.strb);
+    end
+    new_q.push_back(request);
+    issued_requests++;
+  endtask
+
+  task automatic respond(input slot_t slot, input status_e status, input logic beat,
+                         input beat_t data);
+    int need;
+    pool_t request;
+    request = pool[slot];
+    need    = (request.op == OP_READ) ? 2 : 1;
+    if (!slot_busy[slot]) begin
+      fail($sformatf("response for idle slot %0d", slot));
+      return;
+    end
+    if (rsp_beats[slot] == 0) begin
+      rsp_status[slot] = status;
+    end else if (status != rsp_status[slot]) begin
+      rsp_status[slot] = (status != RSP_OKAY) ? status : rsp_status[slot];
+    end
+    if (need == 2) begin
+      rsp_data[slot][beat*BEAT_W+:BEAT_W] = data;
+    end
+    rsp_beats[slot]++;
+    if (rsp_beats[slot] == need) begin
+      if (order_q[request.addr].size() == 0 || order_q[request.addr][0] != slot) begin
+        fail($sformatf("response of slot %0d out of order on address %0h", slot, request.addr));
+      end else begin
+        void'(order_q[request.addr].pop_front());
+      end
+      if (rsp_status[slot] != request.exp_status) begin
+        fail($sformatf(
+             "slot %0d op %0d addr %0h status %0d, expected %0d",
+             slot,
+             request.op,
+             request.addr,
+             rsp_status[slot],
+             request.exp_status
+             ));
+      end
+      if (request.op == OP_READ && request.check_data && rsp_data[slot] != request.exp_data) begin
+        fail($sformatf("slot %0d read of %0h returned wrong data", slot, request.addr));
+      end
+      slot_busy[slot] = 1'b0;
+      done_requests++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Decision model
+  // ---------------------------------------------------------------------------
+
+  task automatic install_job(input seq_t seq, input int e, input logic owned, input trk_t trk,
+                             input logic fill_write, input slot_t slot);
+    job_t item;
+    item             = '0;
+    item.seq         = seq;
+    item.victim      = ent_valid[e] && ent_dirty[e];
+    item.victim_addr = ent_addr[e];
+    item.victim_fptr = fptr_t'(e);
+    item.owned       = owned;
+    item.trk         = trk;
+    item.fill_write  = fill_write;
+    item.slot        = slot;
+    item.fptr        = fptr_t'(e);
+    job_q.push_back(item);
+  endtask
+
+  task automatic decide(output logic fire, output dec_t out);
+    pool_t request;
+    logic  match;
+    trk_t  match_trk;
+    logic  squash;
+    int    e;
+    int    tries;
+    logic  found;
+
+    request   = pool[look_d.slot];
+    out       = '0;
+    fire      = 1'b0;
+    match     = search.match;
+    match_trk = search.trk;
+    squash    = search.squash;
+
+    // Forwarding from the decision still in the output register
+    if (dec_reg_valid) begin
+      if (!look_d.replay && dec_reg.kind == DEC_ALLOC && dec_reg.addr == request.addr) begin
+        match     = 1'b1;
+        match_trk = dec_reg.trk;
+      end
+      if (look_d.replay && dec_reg.kind == DEC_REPLAY_PRIMARY && dec_reg.trk == look_d.trk) begin
+        squash = 1'b1;
+      end
+    end
+
+    out.slot = look_d.slot;
+    out.op   = request.op;
+    out.addr = request.addr;
+    out.dom  = request.dom;
+    out.id   = request.id;
+    out.part = request.part;
+    out.full = request.full;
+    out.seq  = seq_last;
+    out.trk  = look_d.replay ? look_d.trk : alloc_trk;
+    fire     = 1'b1;
+
+    if (look_d.replay && squash) begin
+      out.kind = DEC_REPLAY_SQUASH;
+      return;
+    end
+    if (look_d.replay && look_d.err) begin
+      respond(look_d.slot, RSP_MEM_ERR, 1'b0, '0);
+      if (request.op == OP_READ) begin
+        respond(look_d.slot, RSP_MEM_ERR, 1'b1, '0);
+      end
+      out.kind = DEC_REPLAY_DONE;
+      return;
+    end
+    if (!look_d.replay && match) begin
+      out.kind = DEC_MERGE;
+      out.trk  = match_trk;
+      credits--;
+      return;
+    end
+
+    e = find_line(request.addr, request.dom);
+    if (e >= 0 && request.op != OP_CLEAN_INV) begin
+      if (request.op == OP_READ) begin
+        respond(look_d.slot, RSP_OKAY, 1'b0, ent_data[e][0+:BEAT_W]);
+        respond(look_d.slot, RSP_OKAY, 1'b1, ent_data[e][BEAT_W+:BEAT_W]);
+      end else begin
+        ent_data[e]  = merge_line(ent_data[e], request.data, request.strb);
+        ent_dirty[e] = 1'b1;
+        respond(look_d.slot, RSP_OKAY, 1'b0, '0);
+      end
+      if (look_d.replay) begin
+        out.kind = DEC_REPLAY_DONE;
+      end else begin
+        fire = 1'b0;
+        credits--;
+      end
+      return;
+    end
+
+    out.kind = look_d.replay ? DEC_REPLAY_PRIMARY : DEC_ALLOC;
+    if (!look_d.replay) begin
+      if (!alloc_ok) begin
+        fail("no free tracker for an admitted request");
+      end
+      allocs++;
+    end
+
+    if (request.op == OP_CLEAN_INV) begin
+      if (e >= 0) begin
+        seq_last++;
+        out.seq  = seq_last;
+        out.hit  = 1'b1;
+        out.fptr = fptr_t'(e);
+        install_job(seq_last, e, 1'b1, out.trk, 1'b0, look_d.slot);
+        ent_valid[e] = 1'b0;
+      end
+      trk_seq[out.trk] = out.seq;
+      return;
+    end
+
+    // Victim choice skips locked entries and gives up after a full turn
+    found = 1'b0;
+    if (!unc_addr.exists(request.addr)) begin
+      for (tries = 0; tries < CACHE_ENTRIES && !found; tries++) begin
+        if (!entry_locked(victim_ptr)) begin
+          found = 1'b1;
+          e     = victim_ptr;
+        end
+        victim_ptr = (victim_ptr + 1) % CACHE_ENTRIES;
+      end
+    end
+
+    if (found) begin
+      seq_last++;
+      out.seq     = seq_last;
+      out.install = 1'b1;
+      out.fptr    = fptr_t'(e);
+      install_job(seq_last, e, 1'b0, out.trk, request.full && request.op != OP_READ, look_d.slot);
+      ent_valid[e] = 1'b1;
+      ent_dirty[e] = (request.op != OP_READ);
+      ent_addr[e]  = request.addr;
+      ent_dom[e]   = request.dom;
+    end else begin
+      out.uncached = 1'b1;
+    end
+    trk_seq[out.trk] = out.seq;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle model
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    logic  fire;
+    dec_t  next_dec;
+    pool_t request;
+    int    pick;
+    slot_t slot;
+
+    cycle++;
+    if (!rst_n) begin
+      search_valid    <= 1'b0;
+      dec_valid       <= 1'b0;
+      replay_ready    <= 1'b0;
+      mark_valid      <= 1'b0;
+      rel_ready       <= 1'b0;
+      rel_done        <= 1'b0;
+      wbb_alloc_valid <= 1'b0;
+      wbb_wr_valid    <= 1'b0;
+      dcmd_ready      <= 1'b0;
+      rbeat_ready     <= 1'b0;
+      awready         <= 1'b0;
+      wready          <= 1'b0;
+      bvalid          <= 1'b0;
+      arready         <= 1'b0;
+      rvalid          <= 1'b0;
+    end else begin
+      // Decision for the lookup searched last cycle
+      fire = 1'b0;
+      next_dec = '0;
+      if (look_d_valid) begin
+        decide(fire, next_dec);
+      end
+      look_d_valid = look_valid;
+      look_d       = look;
+      dec_reg_valid = fire;
+      dec_reg       = next_dec;
+      if (fire) begin
+        merges += int'(next_dec.kind == DEC_MERGE);
+        squashes += int'(next_dec.kind == DEC_REPLAY_SQUASH);
+        primaries += int'(next_dec.kind == DEC_REPLAY_PRIMARY);
+      end
+      dec_valid <= fire;
+      dec       <= next_dec;
+
+      // Tracker retirement
+      if (trk_free_valid) begin
+        frees++;
+        credits--;
+      end
+
+      // Admission: replays first
+      look_valid = 1'b0;
+      if (replay_valid && replay_ready) begin
+        look_valid  = 1'b1;
+        look.replay = 1'b1;
+        look.slot   = replay_slot;
+        look.trk    = replay_trk;
+        look.gen    = replay_gen;
+        look.err    = replay_err;
+      end else if (new_q.size() != 0 && !quiet_source && credits < int'(TRACKERS) && coin(70)) begin
+        pick = -1;
+        for (int s = 0; s < POOL_SLOTS; s++) begin
+          if (!slot_busy[s] && pick < 0) begin
+            pick = s;
+          end
+        end
+        if (pick >= 0) begin
+          slot            = slot_t'(pick);
+          request         = new_q.pop_front();
+          pool[slot]      = request;
+          slot_busy[slot] = 1'b1;
+          rsp_beats[slot] = 0;
+          order_q[request.addr].push_back(slot);
+          credits++;
+          look_valid  = 1'b1;
+          look.replay = 1'b0;
+          look.slot   = slot;
+          look.trk    = '0;
+          look.gen    = '0;
+          look.err    = 1'b0;
+        end
+      end
+      search_valid  <= look_valid;
+      search_addr   <= pool[look.slot].addr;
+      search_replay <= look.replay;
+      search_trk    <= look.trk;
+      search_gen    <= look.gen;
+      replay_ready  <= coin(ready_pct);
+
+      model_data_store();
+      model_install();
+      model_memory();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Data store model
+  // ---------------------------------------------------------------------------
+
+  task automatic model_data_store();
+    wq_t item;
+
+    if (rbeat_valid && rbeat_ready) begin
+      if (rbeat.fill) begin
+        ent_data[rbeat.fptr][rbeat.beat*BEAT_W+:BEAT_W] = rbeat.data;
+      end
+      if (rbeat.forward) begin
+        if (pool[rbeat.slot].id != rbeat.id) begin
+          fail("forwarded beat carries the wrong id");
+        end
+        respond(rbeat.slot, rbeat.err ? RSP_MEM_ERR : RSP_OKAY, rbeat.beat, rbeat.data);
+      end
+    end
+    rbeat_ready <= coin(ready_pct);
+
+    if (dcmd_valid && dcmd_ready) begin
+      if (dcmd.kind == DC_RESPOND) begin
+        if (pool[dcmd.slot].op != dcmd.op || pool[dcmd.slot].id != dcmd.id) begin
+          fail("response command fields differ from the request");
+        end
+        respond(dcmd.slot, dcmd.status, 1'b0, '0);
+        if (dcmd.op == OP_READ) begin
+          respond(dcmd.slot, dcmd.status, 1'b1, '0);
+        end
+      end else if (dcmd.kind == DC_POOL_TO_WB) begin
+        for (int b = 0; b < 2; b++) begin
+          item.wbb  = dcmd.wbb;
+          item.beat = b[0];
+          item.data = pool[dcmd.slot].data[b*BEAT_W+:BEAT_W];
+          item.strb = pool[dcmd.slot].strb[b*BE_W+:BE_W];
+          wq.push_back(item);
+        end
+        wbb_open[dcmd.wbb]   = 1'b1;
+        wbb_addr_m[dcmd.wbb] = pool[dcmd.slot].addr;
+        wbb_order[dcmd.wbb]  = wbb_count;
+        wbb_since[dcmd.wbb]  = cycle;
+        wbb_seq[dcmd.wbb]    = mark_last;
+        wbb_queue[pool[dcmd.slot].addr].push_back(wbb_count);
+        wbb_count++;
+      end else begin
+        fail("unexpected command kind");
+      end
+    end
+    dcmd_ready <= coin(ready_pct);
+
+    wbb_wr_valid <= 1'b0;
+    if (wq.size() != 0 && coin(80)) begin
+      item = wq.pop_front();
+      wbb_wr_valid <= 1'b1;
+      wbb_wr.wbb   <= item.wbb;
+      wbb_wr.beat  <= item.beat;
+      wbb_wr.data  <= item.data;
+      wbb_wr.strb  <= item.strb;
+    end
+
+    // Release
+    rel_done <= 1'b0;
+    if (rel_wait > 0) begin
+      rel_wait--;
+      if (rel_wait == 0) begin
+        rel_done <= 1'b1;
+      end
+    end
+    if (rel_valid && rel_ready) begin
+      if (!ent_valid[rel_fptr]) begin
+        fail("release of an entry that holds no line");
+      end
+      ent_valid[rel_fptr] = 1'b0;
+      rel_wait = 3;
+      releases++;
+    end
+    rel_ready <= coin(ready_pct);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Install engine model
+  // ---------------------------------------------------------------------------
+
+  task automatic model_install();
+    wq_t item;
+
+    mark_valid <= 1'b0;
+    case (job_state)
+      0: begin
+        if (job_q.size() != 0) begin
+          job       = job_q.pop_front();
+          job_wait  = $urandom % (mark_delay + 1);
+          job_state = 1;
+        end
+      end
+      1: begin
+        if (job_wait > 0) begin
+          job_wait--;
+        end else if (job.victim) begin
+          wbb_alloc_valid <= 1'b1;
+          wbb_alloc_addr  <= job.victim_addr;
+          wbb_alloc_owned <= job.owned;
+          wbb_alloc_trk   <= job.trk;
+          job_state = 2;
+        end else begin
+          job_state = 3;
+        end
+      end
+      2: begin
+        if (wbb_alloc_ready) begin
+          wbb_alloc_valid <= 1'b0;
+          for (int b = 0; b < 2; b++) begin
+            item.wbb  = wbb_alloc_idx;
+            item.beat = b[0];
+            item.data = ent_data[job.victim_fptr][b*BEAT_W+:BEAT_W];
+            item.strb = '1;
+            wq.push_back(item);
+          end
+          wbb_open[wbb_alloc_idx]   = 1'b1;
+          wbb_addr_m[wbb_alloc_idx] = job.victim_addr;
+          wbb_order[wbb_alloc_idx]  = wbb_count;
+          wbb_since[wbb_alloc_idx]  = cycle;
+          wbb_seq[wbb_alloc_idx]    = job.seq;
+          wbb_queue[job.victim_addr].push_back(wbb_count);
+          wbb_count++;
+          job_state = 3;
+        end
+      end
+      3: begin
+        if (job.fill_write) begin
+          ent_data[job.fptr] = pool[job.slot].data;
+          respond(job.slot, RSP_OKAY, 1'b0, '0);
+        end
+        job_state = 4;
+      end
+      default: begin
+        if (wq.size() == 0) begin
+          mark_valid <= 1'b1;
+          mark_seq   <= job.seq;
+          mark_last = job.seq;
+          job_state = 0;
+        end
+      end
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Memory model
+  // ---------------------------------------------------------------------------
+
+  task automatic model_memory();
+    rd_t   rd;
+    aw_t   aw;
+    b_t    b;
+    addr_t addr;
+    int    pick;
+    line_t line;
+
+    // Read address, checked when first presented
+    addr = araddr[AXI_ADDR_W-1:6];
+    if (arvalid && !ar_seen) begin
+      if ($signed(mark_last - trk_seq[arid[TRK_W-1:0]]) < 0) begin
+        fail($sformatf("read of %0h issued before its victims were marked", addr));
+      end
+      if (wbb_holds(addr, trk_seq[arid[TRK_W-1:0]])) begin
+        fail($sformatf("read of %0h issued while a write-back of it is pending", addr));
+        for (int e = 0; e < WBB_ENTRIES; e++) begin
+          if (wbb_open[e] && wbb_addr_m[e] == addr) begin
+            $display("  entry %0d since %0d order %0d trk %0d seq %0d mark %0d", e, wbb_since[e],
+                     wbb_order[e], arid, trk_seq[arid[TRK_W-1:0]], mark_last);
+          end
+        end
+      end
+    end
+    ar_seen = arvalid && !arready;
+    if (arvalid && arready) begin
+      if (arlen != AXI_LEN_LINE || arsize != AXI_SIZE_BEAT || arburst != AXI_BURST_INCR
+          || araddr[5:0] != '0) begin
+        fail("read burst shape");
+      end
+      rd.id    = trk_t'(arid);
+      rd.addr  = addr;
+      rd.ready = cycle + rd_latency / 2 + int'($urandom % (rd_latency + 1));
+      rd.err   = rd_err_addr.exists(addr);
+      rd.beat  = 1'b0;
+      rd_q.push_back(rd);
+    end
+    arready <= coin(ready_pct);
+
+    // Read data, bursts interleaved
+    if (rvalid && rready) begin
+      rvalid <= 1'b0;
+    end
+    if (!rvalid || rready) begin
+      pick = -1;
+      for (int i = 0; i < rd_q.size(); i++) begin
+        if (rd_q[i].ready <= cycle && (pick < 0 || coin(30))) begin
+          pick = i;
+        end
+      end
+      rvalid <= 1'b0;
+      if (pick >= 0 && coin(80)) begin
+        line = mem_line(rd_q[pick].addr);
+        rvalid <= 1'b1;
+        rid    <= AXI_ID_W'(rd_q[pick].id);
+        rdata  <= line[rd_q[pick].beat*BEAT_W+:BEAT_W];
+        rresp  <= rd_q[pick].err ? 2'b10 : 2'b00;
+        rlast  <= rd_q[pick].beat;
+        if (rd_q[pick].beat) begin
+          rd_q.delete(pick);
+        end else begin
+          rd_q[pick].beat = 1'b1;
+        end
+      end
+    end
+
+    // Write address
+    if (awvalid && awready) begin
+      addr = awaddr[AXI_ADDR_W-1:6];
+      if (awlen != AXI_LEN_LINE || awsize != AXI_SIZE_BEAT || awburst != AXI_BURST_INCR) begin
+        fail("write burst shape");
+      end
+      foreach (aw_open[i]) begin
+        if (aw_open[i].addr == addr) begin
+          fail($sformatf("second write of %0h outstanding", addr));
+        end
+      end
+      if (!wbb_open[awid[WBB_W-1:0]] || wbb_addr_m[awid[WBB_W-1:0]] != addr) begin
+        fail("write address does not match its buffer entry");
+      end else if (wbb_queue[addr][0] != wbb_order[awid[WBB_W-1:0]]) begin
+        fail($sformatf("write-backs of %0h out of order", addr));
+      end else begin
+        void'(wbb_queue[addr].pop_front());
+      end
+      aw.id   = awid;
+      aw.addr = addr;
+      aw_q.push_back(aw);
+      aw_open.push_back(aw);
+    end
+    awready <= coin(ready_pct);
+
+    // Write data
+    if (wvalid && wready) begin
+      if (aw_q.size() == 0) begin
+        fail("write data ahead of its address");
+      end else begin
+        w_line[w_beat*BEAT_W+:BEAT_W] = wdata;
+        w_strb[w_beat*BE_W+:BE_W]     = wstrb;
+        if (wlast != w_beat) begin
+          fail("write last flag");
+        end
+        if (w_beat) begin
+          aw     = aw_q.pop_front();
+          b.id   = aw.id;
+          b.err  = wr_err_addr_set.exists(aw.addr);
+          b.ready = cycle + wr_latency / 2 + int'($urandom % (wr_latency + 1));
+          if (!b.err) begin
+            mem[aw.addr] = merge_line(mem_line(aw.addr), w_line, w_strb);
+          end
+          b_q.push_back(b);
+        end
+        w_beat = !w_beat;
+      end
+    end
+    wready <= coin(ready_pct);
+
+    // Write responses in any order
+    if (bvalid && bready) begin
+      for (int i = 0; i < aw_open.size(); i++) begin
+        if (aw_open[i].id == bid) begin
+          wbb_open[bid[WBB_W-1:0]] = 1'b0;
+          aw_open.delete(i);
+          break;
+        end
+      end
+      bvalid <= 1'b0;
+    end
+    if (!bvalid || bready) begin
+      pick = -1;
+      for (int i = 0; i < b_q.size(); i++) begin
+        if (b_q[i].ready <= cycle && (pick < 0 || coin(30))) begin
+          pick = i;
+        end
+      end
+      bvalid <= 1'b0;
+      if (pick >= 0) begin
+        bvalid <= 1'b1;
+        bid    <= b_q[pick].id;
+        bresp  <= b_q[pick].err ? 2'b10 : 2'b00;
+        b_q.delete(pick);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Event and error counts
+  // ---------------------------------------------------------------------------
+
+  int rd_err_count;
+  int wr_err_count;
+  int mem_error_count;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      rd_err_count += int'(rd_err);
+      wr_err_count += int'(wr_err);
+      mem_error_count += int'(events.mem_error);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_model();
+    new_q.delete();
+    job_q.delete();
+    wq.delete();
+    rd_q.delete();
+    aw_q.delete();
+    aw_open.delete();
+    b_q.delete();
+    order_q.delete();
+    mem.delete();
+    gold.delete();
+    rd_err_addr.delete();
+    wr_err_addr_set.delete();
+    unc_addr.delete();
+    wbb_queue.delete();
+    for (int s = 0; s < POOL_SLOTS; s++) begin
+      slot_busy[s] = 1'b0;
+      rsp_beats[s] = 0;
+    end
+    for (int e = 0; e < CACHE_ENTRIES; e++) begin
+      ent_valid[e] = 1'b0;
+      ent_dirty[e] = 1'b0;
+    end
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      wbb_open[e] = 1'b0;
+    end
+    for (int t = 0; t < TRACKERS; t++) begin
+      trk_seq[t] = '0;
+    end
+    credits         = 0;
+    victim_ptr      = 0;
+    seq_last        = '0;
+    mark_last       = '0;
+    job_state       = 0;
+    rel_wait        = 0;
+    w_beat          = 1'b0;
+    ar_seen         = 1'b0;
+    look_valid      = 1'b0;
+    look_d_valid    = 1'b0;
+    dec_reg_valid   = 1'b0;
+    allocs          = 0;
+    frees           = 0;
+    merges          = 0;
+    squashes        = 0;
+    primaries       = 0;
+    releases        = 0;
+    done_requests   = 0;
+    issued_requests = 0;
+    rd_err_count    = 0;
+    wr_err_count    = 0;
+    mem_error_count = 0;
+    quiet_source    = 1'b0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    reset_model();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic drain(input string name);
+    int start;
+    start = cycle;
+    while ((done_requests != issued_requests || frees != allocs || wbb_busy_any())
+           && cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (done_requests != issued_requests) begin
+      fail($sformatf("%s: %0d of %0d requests answered", name, done_requests, issued_requests));
+    end
+    if (frees != allocs) begin
+      fail($sformatf("%s: %0d of %0d trackers retired", name, frees, allocs));
+    end
+    if (wbb_busy_any()) begin
+      fail($sformatf("%s: write-back buffer not empty", name));
+    end
+    $display("%s: %0d requests, %0d trackers, %0d cycles", name, issued_requests, allocs,
+             cycle - start);
+  endtask
+
+  function automatic logic wbb_busy_any();
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      if (wbb_open[e]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Merge and in-order replay: one primary read and waiters of all opcodes
+  task automatic test_merge();
+    do_reset();
+    ready_pct  = 100;
+    mark_delay = 4;
+    rd_latency = 40;
+    wr_latency = 20;
+    issue(OP_READ, 42'h100, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    issue(OP_READ, 42'h100, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    issue(OP_WRITE, 42'h100, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    issue(OP_READ, 42'h100, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    issue(OP_WRITE, 42'h100, 8'd0, 1'b1, RSP_OKAY, 1'b1);
+    issue(OP_READ, 42'h100, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    issue(OP_CLEAN_INV, 42'h100, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    issue(OP_READ, 42'h100, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    drain("merge");
+    if (merges != 7 || allocs != 1) begin
+      fail($sformatf("merge: %0d merges into %0d trackers", merges, allocs));
+    end
+  endtask
+
+  // Squash: a waiter of another domain misses and becomes the primary
+  task automatic test_squash();
+    do_reset();
+    ready_pct  = 100;
+    mark_delay = 2;
+    rd_latency = 30;
+    wr_latency = 20;
+    issue(OP_READ, 42'h200, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    issue(OP_READ, 42'h200, 8'd1, 1'b0, RSP_OKAY, 1'b1);
+    issue(OP_READ, 42'h200, 8'd1, 1'b0, RSP_OKAY, 1'b1);
+    issue(OP_READ, 42'h200, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    issue(OP_READ, 42'h200, 8'd2, 1'b0, RSP_OKAY, 1'b1);
+    issue(OP_READ, 42'h200, 8'd1, 1'b0, RSP_OKAY, 1'b1);
+    drain("squash");
+    if (primaries < 2 || squashes == 0) begin
+      fail($sformatf("squash: %0d primaries, %0d squashes", primaries, squashes));
+    end
+  endtask
+
+  // New requests meet a tracker at every spacing around its retirement
+  task automatic test_retire();
+    do_reset();
+    ready_pct  = 100;
+    mark_delay = 0;
+    rd_latency = 0;
+    wr_latency = 0;
+    for (int gap = 0; gap < 24; gap++) begin
+      issue(OP_READ, 42'h800 + 42'(gap), 8'd0, 1'b0, RSP_OKAY, 1'b1);
+      wait_cycles(gap);
+      issue(OP_READ, 42'h800 + 42'(gap), 8'd1, 1'b0, RSP_OKAY, 1'b1);
+      issue(OP_WRITE, 42'h800 + 42'(gap), 8'd0, 1'b1, RSP_OKAY, 1'b1);
+      drain($sformatf("retire gap %0d", gap));
+    end
+    if (merges == 0) begin
+      fail("retire: no request merged");
+    end
+  endtask
+
+  // Reads wait for marks and for a write-back of their address
+  task automatic test_wbb_wait();
+    do_reset();
+    ready_pct  = 90;
+    mark_delay = 30;
+    rd_latency = 10;
+    wr_latency = 80;
+    for (int i = 0; i < CACHE_ENTRIES; i++) begin
+      issue(OP_WRITE, 42'h300 + 42'(i), 8'd0, 1'b1, RSP_OKAY, 1'b1);
+    end
+    for (int i = 0; i < CACHE_ENTRIES; i++) begin
+      issue(OP_READ, 42'h400 + 42'(i), 8'd0, 1'b0, RSP_OKAY, 1'b1);
+      issue(OP_READ, 42'h300 + 42'(i), 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    end
+    for (int i = 0; i < CACHE_ENTRIES; i++) begin
+      issue(OP_WRITE, 42'h300 + 42'(i), 8'd0, 1'b0, RSP_OKAY, 1'b1);
+      issue(OP_CLEAN_INV, 42'h300 + 42'(i), 8'd0, 1'b0, RSP_OKAY, 1'b1);
+      issue(OP_READ, 42'h300 + 42'(i), 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    end
+    drain("wbb wait");
+  endtask
+
+  // Uncached writes of one address keep their order in memory
+  task automatic test_uncached();
+    do_reset();
+    ready_pct  = 80;
+    mark_delay = 3;
+    rd_latency = 20;
+    wr_latency = 60;
+    unc_addr[42'h500] = 1'b1;
+    unc_addr[42'h501] = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      issue(OP_WRITE, 42'h500, 8'd0, i[0], RSP_OKAY, 1'b1);
+      issue(OP_STASH, 42'h501, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+      issue(OP_READ, 42'h500, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    end
+    issue(OP_CLEAN_INV, 42'h500, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    drain("uncached");
+    if (mem_line(42'h500) != gold_line(42'h500)) begin
+      fail("uncached writes left wrong data in memory");
+    end
+  endtask
+
+  // Read errors, write-back errors and uncached write errors
+  task automatic test_errors();
+    do_reset();
+    ready_pct  = 100;
+    mark_delay = 2;
+    rd_latency = 20;
+    wr_latency = 40;
+
+    // Read error on an installing read with waiters
+    rd_err_addr[42'h600] = 1'b1;
+    issue(OP_READ, 42'h600, 8'd0, 1'b0, RSP_MEM_ERR, 1'b0);
+    issue(OP_READ, 42'h600, 8'd0, 1'b0, RSP_MEM_ERR, 1'b0);
+    issue(OP_WRITE, 42'h600, 8'd0, 1'b0, RSP_MEM_ERR, 1'b0);
+    drain("read error");
+
+    // Read error on a partial write
+    rd_err_addr[42'h601] = 1'b1;
+    issue(OP_WRITE, 42'h601, 8'd0, 1'b0, RSP_MEM_ERR, 1'b0);
+    issue(OP_READ, 42'h601, 8'd0, 1'b0, RSP_MEM_ERR, 1'b0);
+    drain("partial write error");
+    if (releases != 2) begin
+      fail($sformatf("%0d entries released, expected 2", releases));
+    end
+    if (rd_err_count != 2) begin
+      fail($sformatf("%0d read errors reported, expected 2", rd_err_count));
+    end
+
+    // Uncached write error
+    unc_addr[42'h602] = 1'b1;
+    wr_err_addr_set[42'h602] = 1'b1;
+    issue(OP_WRITE, 42'h602, 8'd0, 1'b0, RSP_MEM_ERR, 1'b0);
+    issue(OP_READ, 42'h602, 8'd0, 1'b0, RSP_MEM_ERR, 1'b0);
+    drain("uncached write error");
+
+    // Dirty Clean-Invalidate hit whose write-back fails
+    wr_err_addr_set[42'h603] = 1'b1;
+    issue(OP_WRITE, 42'h603, 8'd0, 1'b1, RSP_OKAY, 1'b0);
+    drain("dirty line");
+    issue(OP_CLEAN_INV, 42'h603, 8'd0, 1'b0, RSP_MEM_ERR, 1'b0);
+    issue(OP_READ, 42'h603, 8'd0, 1'b0, RSP_MEM_ERR, 1'b0);
+    drain("write-back error");
+    if (wr_err_count != 2 || mem_error_count != 4) begin
+      fail($sformatf("%0d write errors and %0d error events", wr_err_count, mem_error_count));
+    end
+  endtask
+
+  // Random traffic over a few addresses and two domains
+  task automatic test_random(input int count, input int pct);
+    op_e   op;
+    addr_t addr;
+    dom_t  dom;
+    do_reset();
+    ready_pct  = pct;
+    mark_delay = 12;
+    rd_latency = 30;
+    wr_latency = 30;
+    unc_addr[42'h700] = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      op   = op_e'($urandom % 4);
+      addr = 42'h700 + 42'($urandom % ADDRS);
+      // Domain 1 only reads, so memory holds domain 0 data after every write-back
+      dom  = (op == OP_READ && coin(25)) ? 8'd1 : 8'd0;
+      issue(op, addr, dom, coin(30), RSP_OKAY, dom == 8'd0);
+      if (coin(5)) begin
+        wait_cycles($urandom % 40);
+      end
+    end
+    drain($sformatf("random %0d%%", pct));
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    errors = 0;
+    cycle  = 0;
+    rst_n  = 1'b0;
+    reset_model();
+
+    test_merge();
+    test_squash();
+    test_retire();
+    test_wbb_wait();
+    test_uncached();
+    test_errors();
+    test_random(600, 100);
+    test_random(600, 60);
+
+    if (errors == 0) begin
+      $display("PASS mshr_unit");
+    end else begin
+      $display("FAIL mshr_unit (%0d errors)", errors);
+      $fatal(1, "mshr_unit failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(2 * TIMEOUT);
+    $display("FAIL mshr_unit (timeout)");
+    $fatal(1, "mshr_unit timed out");
+  end
+
+endmodule
