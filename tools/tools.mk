@@ -1,0 +1,60 @@
+# ==============================================================================
+# tools.mk
+# Command lines of the team's EDA tools
+# ==============================================================================
+
+# Every invocation of gatesyn, laypnr, poppy and eqcheck lives here. The
+# Makefile only uses the variables below.
+
+THREADS       ?= $(shell nproc)
+
+# ------------------------------------------------------------------------------
+# Simulation
+# ------------------------------------------------------------------------------
+
+# Template read by dv/run_tests.py --sim other. Registers of dbl_top start from
+# random two-state values drawn from the test seed.
+SIM_OTHER_CMD ?= poppy sim --timescale 1ns/1ps -f {flist} --top dbl_tb \
+                 --seed {seed} --two-state=random:{seed} \
+                 --two-state-module dbl_top {plusargs}
+export SIM_OTHER_CMD
+
+# Unit testbench: $(1) file list, $(2) testbench top, $(3) seed, $(4) unit
+UNIT_SIM_OTHER = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) \
+                 --seed $(3) --two-state=random:$(3) --two-state-module $(4)
+
+# ------------------------------------------------------------------------------
+# Elaboration check
+# ------------------------------------------------------------------------------
+
+# SYNTHESIS is predefined by the reader. --rules chip refuses undriven and
+# multiply driven nets and loops, --no-latches refuses latches.
+ELAB_CMD      = gatesyn lint --top $(TOP) --rules chip --no-latches \
+                --ours $(BUILD)/elab/macros.sv \
+                $(addprefix --blackbox ,$(MACRO_CELLS) $(BLACKBOX_MODULES)) -f
+
+# Lines of the log that count as findings even when the exit code is 0
+ELAB_FINDING  = ^(Warning|ERROR)
+
+# ------------------------------------------------------------------------------
+# Synthesis
+# ------------------------------------------------------------------------------
+
+# The script reads SYN_* from the environment, see tools/synth.tcl
+SYNTH_CMD     = gatesyn tools/synth.tcl
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# ------------------------------------------------------------------------------
+# Place and route
+# ------------------------------------------------------------------------------
+
+OPENROAD_EXE   = /usr/local/bin/laypnr
+PNR_CMD        = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(OPENROAD_EXE) \
+                 NUM_CORES=$(THREADS)
+
+# ------------------------------------------------------------------------------
+# Equivalence
+# ------------------------------------------------------------------------------
+
+# $(1) job file, written as the reference subcommand of the synthesis tool shows
+EQ_CMD         = eqcheck --config $(1)
