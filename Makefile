@@ -1,0 +1,275 @@
+# ==============================================================================
+# Makefile
+# Lint, test, synthesis and layout of the slice
+# ==============================================================================
+
+include tools/tools.mk
+
+SHELL        := /bin/bash
+TOP          := dbl_top
+BUILD        := build
+BUILDS       := full layout formal
+SEED         ?= 1
+UNIT_TIMEOUT ?= 300
+TOP_TIMEOUT  ?= 1200
+MODEL_TIMEOUT ?= 300
+FLOW_HOME    ?= /opt/orfs/flow
+FULL_LIST    ?= rtl/dbl_full.f
+LAYOUT_LIST  ?= rtl/dbl_layout.f
+
+# Modules that the elaboration check keeps as black boxes
+BLACKBOX_MODULES :=
+
+RTL_PKG      := rtl/dbl_pkg.sv
+RTL_LIB      := $(sort $(wildcard rtl/lib/*.sv))
+UNITS        := $(notdir $(patsubst %/,%,$(sort $(dir $(wildcard dv/unit/*/)))))
+MODELS       := $(sort $(wildcard dv/murphi/*.m))
+
+VERILATOR_LINT  := verilator --lint-only -Wall --top-module $(TOP) rtl/lint/dbl.vlt
+SLANG_LINT      := slang --top $(TOP) -f rtl/lint/slang.f
+VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal \
+                   --x-assign unique --x-initial unique --timescale 1ns/1ps \
+                   --build-jobs $(THREADS)
+
+# ASAP7 slow corner, RVT cells, then every macro view
+ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS    := $(addprefix $(ASAP7_LIB)/, \
+                  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_LIBS   := $(sort $(wildcard $(ASAP7_LIB)/fakeram7_*.lib)) \
+                $(sort $(wildcard $(ASAP7_LIB)/fakeregfile_*.lib))
+MACRO_CELLS  := $(basename $(notdir $(MACRO_LIBS)))
+UNIT_INSTANCES := u_ingress u_idx u_tag u_repl u_mshr u_data u_csr
+
+.PHONY: all lint test elab model synth synth-layout pnr formal coverage \
+        mutants clean FORCE
+
+all: lint test elab
+
+# ------------------------------------------------------------------------------
+# Lint
+# ------------------------------------------------------------------------------
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	@status=0; \
+	for build in $(BUILDS); do \
+	  for tool in verilator slang; do \
+	    log=$(BUILD)/lint/$$build.$$tool.log; \
+	    if [ $$tool = verilator ]; then \
+	      $(VERILATOR_LINT) -Mdir $(BUILD)/lint/$$build -f rtl/dbl_$$build.f > $$log 2>&1; \
+	    else \
+	      $(SLANG_LINT) -f rtl/dbl_$$build.f > $$log 2>&1; \
+	    fi; \
+	    rc=$$?; \
+	    count=$$(grep -E '^%(Warning|Error)|(^|: )(warning|error):' $$log | grep -vc 'Exiting due to'); \
+	    if [ $$rc -eq 0 ] && [ $$count -eq 0 ]; then \
+	      echo "lint $$build $$tool: clean"; \
+	    else \
+	      echo "lint $$build $$tool: FAIL, $$count findings (exit $$rc), see $$log"; \
+	      grep -E '^%(Warning|Error)|(^|: )(warning|error):' $$log | grep -v 'Exiting due to' | \
+	        head -10 | sed 's/^/  /'; \
+	      status=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
+
+# ------------------------------------------------------------------------------
+# Tests
+# ------------------------------------------------------------------------------
+
+# A unit test folder dv/unit/NAME tests module dbl_NAME (or NAME where it starts
+# with dbl_). It holds exactly one testbench, *_tb.sv or tb_*.sv, whose first
+# module is the top, and may hold one .f list with +define+ lines and
+# extra sources. Submodules are found in rtl/ and rtl/lib/ by name. Simulations
+# run from the top of the repository. Each result file holds "passed failed
+# label".
+UNIT_RESULTS := $(foreach unit,$(UNITS), \
+                  $(BUILD)/test/unit/$(unit)/verilator.result \
+                  $(BUILD)/test/unit/$(unit)/other.result)
+TOP_RESULTS  := $(BUILD)/test/top/verilator.result $(BUILD)/test/top/other.result
+
+test: $(UNIT_RESULTS) $(TOP_RESULTS)
+	@awk '{ passed += $$1; failed += $$2; count_p = $$1; count_f = $$2; \
+	        $$1 = ""; $$2 = ""; sub(/^ +/, ""); \
+	        printf "  %4d passed, %4d failed  %s\n", count_p, count_f, $$0 } \
+	      END { printf "%d passed, %d failed\n", passed, failed; exit (failed > 0) }' \
+	  $(filter %.result,$^)
+
+unit_tb     = $(wildcard dv/unit/$(1)/*_tb.sv dv/unit/$(1)/tb_*.sv)
+unit_list   = $(wildcard dv/unit/$(1)/*.f)
+unit_module = $(if $(filter dbl_%,$(1)),$(1),dbl_$(1))
+
+# Sources of one unit: defines, search paths, package, library, the unit,
+# extras, testbench
+$(BUILD)/test/unit/%/sources.f: FORCE
+	@mkdir -p $(@D)
+	@{ for list in $(call unit_list,$*); do grep -E '^\s*\+define\+' $$list; done; \
+	   echo "-y rtl"; echo "-y rtl/lib"; \
+	   echo $(RTL_PKG); \
+	   for file in $(RTL_LIB); do echo $$file; done; \
+	   [ -f rtl/$(call unit_module,$*).sv ] && echo rtl/$(call unit_module,$*).sv; \
+	   for list in $(call unit_list,$*); do grep -vE '^\s*(\+define\+|//|#|$$)' $$list; done; \
+	   for file in $(call unit_tb,$*); do echo $$file; done; \
+	 } | sed 's/^\s*//; s/\s*$$//' | awk '!seen[$$0]++' > $@
+
+$(BUILD)/test/unit/%/verilator.result: $(BUILD)/test/unit/%/sources.f FORCE
+	@dir=$(@D); tb="$(call unit_tb,$*)"; \
+	if [ $$(echo $$tb | wc -w) -ne 1 ] || [ $$(echo "$(call unit_list,$*)" | wc -w) -gt 1 ]; then \
+	  echo "0 1 unit $* verilator: needs exactly one testbench and at most one .f" > $@; exit 0; fi; \
+	top=$$(sed -nE 's/^\s*module\s+([A-Za-z_][A-Za-z0-9_]*).*/\1/p' $$tb | head -1); \
+	if ! $(VERILATOR_BUILD) -Mdir $$dir/verilator --top-module $$top -o sim \
+	     -f $$dir/sources.f > $$dir/verilator.build.log 2>&1; then \
+	  echo "0 1 unit $* verilator: no build, see $$dir/verilator.build.log" > $@; exit 0; fi; \
+	timeout $(UNIT_TIMEOUT) $$dir/verilator/sim +verilator+seed+$(SEED) \
+	  +verilator+rand+reset+2 > $$dir/verilator.log 2>&1; rc=$$?; \
+	$(call unit_verdict,verilator)
+
+$(BUILD)/test/unit/%/other.result: $(BUILD)/test/unit/%/sources.f FORCE
+	@dir=$(@D); tb="$(call unit_tb,$*)"; \
+	if [ $$(echo $$tb | wc -w) -ne 1 ] || [ $$(echo "$(call unit_list,$*)" | wc -w) -gt 1 ]; then \
+	  echo "0 1 unit $* other: needs exactly one testbench and at most one .f" > $@; exit 0; fi; \
+	top=$$(sed -nE 's/^\s*module\s+([A-Za-z_][A-Za-z0-9_]*).*/\1/p' $$tb | head -1); \
+	timeout $(UNIT_TIMEOUT) $(call UNIT_SIM_OTHER,$$dir/sources.f,$$top,$(SEED),$(call unit_module,$*)) \
+	  > $$dir/other.log 2>&1; rc=$$?; \
+	$(call unit_verdict,other)
+
+# A unit passes on exit 0 with a line starting PASS and none starting FAIL
+define unit_verdict
+log=$$dir/$(1).log; \
+if [ $$rc -eq 124 ]; then verdict="0 1 unit $* $(1): time-out"; \
+elif [ $$rc -ne 0 ]; then verdict="0 1 unit $* $(1): exit $$rc"; \
+elif grep -qE '^\s*FAIL' $$log; then verdict="0 1 unit $* $(1): FAIL printed"; \
+elif ! grep -qE '^\s*PASS' $$log; then verdict="0 1 unit $* $(1): no PASS line"; \
+else verdict="1 0 unit $* $(1)"; fi; \
+case "$$verdict" in 0*) verdict="$$verdict, see $$log";; esac; \
+echo "$$verdict" > $@
+endef
+
+# Top-level runner, one simulator after the other. Its closing line gives the
+# counts; a run without it, or a non-zero exit beside zero failures, is a fail.
+$(BUILD)/test/top/%.result: FORCE
+	@mkdir -p $(@D); log=$(@D)/$*.log; \
+	if [ ! -f dv/run_tests.py ]; then \
+	  echo "0 1 top $*: dv/run_tests.py is missing" > $@; exit 0; fi; \
+	timeout $(TOP_TIMEOUT) python3 dv/run_tests.py --sim $* > $$log 2>&1; rc=$$?; \
+	line=$$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -1); \
+	if [ -z "$$line" ]; then \
+	  echo "0 1 top $*: no closing line (exit $$rc), see $$log" > $@; exit 0; fi; \
+	passed=$$(echo "$$line" | sed -E 's/^([A-Za-z]+: )?([0-9]+) passed.*/\2/'); \
+	failed=$$(echo "$$line" | sed -E 's/.* ([0-9]+) failed.*/\1/'); \
+	note="top $*"; \
+	if [ $$rc -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; note="$$note: exit $$rc"; fi; \
+	if [ $$((passed + failed)) -eq 0 ]; then failed=1; note="$$note: ran no test"; fi; \
+	if [ $$failed -ne 0 ]; then note="$$note, see $$log"; fi; \
+	echo "$$passed $$failed $$note" > $@
+
+$(BUILD)/test/top/other.result: | $(BUILD)/test/top/verilator.result
+
+# ------------------------------------------------------------------------------
+# Elaboration check
+# ------------------------------------------------------------------------------
+
+# The RAM wrappers instantiate macros under SYNTHESIS, so their ports are
+# declared from the Liberty views.
+elab:
+	@mkdir -p $(BUILD)/elab
+	@python3 tools/macro_stubs.py $(MACRO_LIBS) > $(BUILD)/elab/macros.sv
+	@log=$(BUILD)/elab/elab.log; \
+	$(ELAB_CMD) $(FULL_LIST) > $$log 2>&1; rc=$$?; \
+	count=$$(grep -cE '$(ELAB_FINDING)' $$log); \
+	if [ $$rc -eq 0 ] && [ $$count -eq 0 ]; then echo "elab: clean"; exit 0; fi; \
+	echo "elab: FAIL, $$count findings (exit $$rc), see $$log"; \
+	grep -E '$(ELAB_FINDING)' $$log | head -10 | sed 's/^/  /'; \
+	exit 1
+
+# ------------------------------------------------------------------------------
+# Protocol models
+# ------------------------------------------------------------------------------
+
+model:
+	@if [ -z "$(MODELS)" ]; then echo "model: FAIL, no Murphi models in dv/murphi"; exit 1; fi
+	@command -v rumur > /dev/null || { echo "model: FAIL, rumur is not installed (apt package rumur)"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@status=0; \
+	for model in $(MODELS); do \
+	  name=$$(basename $$model .m); out=$(BUILD)/model/$$name; \
+	  if ! rumur --output $$out.c $$model > $$out.rumur.log 2>&1 || \
+	     ! gcc -std=c11 -O2 -mcx16 -o $$out $$out.c -lpthread > $$out.gcc.log 2>&1; then \
+	    echo "model $$name: FAIL, no build, see $$out.rumur.log and $$out.gcc.log"; status=1; continue; fi; \
+	  timeout $(MODEL_TIMEOUT) $$out > $$out.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ]; then echo "model $$name: pass"; \
+	  elif [ $$rc -eq 124 ]; then echo "model $$name: FAIL, over $(MODEL_TIMEOUT) s"; status=1; \
+	  else echo "model $$name: FAIL (exit $$rc), see $$out.log"; status=1; fi; \
+	done; \
+	exit $$status
+
+# ------------------------------------------------------------------------------
+# Synthesis
+# ------------------------------------------------------------------------------
+
+# $(1) file list, $(2) output folder
+define synthesize
+@mkdir -p $(2)
+@test -d $(ASAP7_LIB) || { echo "synth: FAIL, no ASAP7 libraries in $(ASAP7_LIB)"; exit 1; }
+@rm -f $(2)/*.rpt
+@set -o pipefail; \
+SYN_TOP=$(TOP) SYN_FLIST=$(1) SYN_SDC=syn/dbl_top.sdc SYN_OUT=$(2) \
+SYN_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(SYNTH_DONT_USE)" \
+SYN_UNITS="$(UNIT_INSTANCES)" SYN_THREADS=$(THREADS) PRE_PLACEMENT=1 \
+$(SYNTH_CMD) 2>&1 | tee $(2)/synth.log | \
+awk -v dir=$(2) '/^#### report /{ file = dir "/" $$3 ".rpt"; next } \
+                 file { print > file; next } { print }'
+@for report in summary cells memories timing $(addprefix timing_,$(UNIT_INSTANCES)); do \
+  test -s $(2)/$$report.rpt || { echo "synth: FAIL, report $$report missing"; exit 1; }; \
+done
+@cat $(2)/summary.rpt
+@awk '/^worst slack/ { found = 1; if ($$3 < 0) { print "synth: FAIL, clock missed by " (-$$3) " ps"; exit 1 } } \
+      END { if (!found) { print "synth: FAIL, no worst slack in the summary"; exit 1 } }' $(2)/summary.rpt
+endef
+
+synth:
+	$(call synthesize,$(FULL_LIST),$(BUILD)/syn)
+
+synth-layout:
+	$(call synthesize,$(LAYOUT_LIST),$(BUILD)/syn-layout)
+
+# ------------------------------------------------------------------------------
+# Layout
+# ------------------------------------------------------------------------------
+
+# The 128 KB build through the stock flow, from the synthesized netlist
+pnr: synth-layout
+	@mkdir -p $(BUILD)/pnr
+	$(PNR_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/syn-layout/$(TOP).v
+
+# ------------------------------------------------------------------------------
+# Checks not built yet
+# ------------------------------------------------------------------------------
+
+formal coverage:
+	@echo "$@: FAIL, not built yet"; exit 1
+
+mutants:
+ifeq ($(UNIT),)
+	@echo "mutants: FAIL, not built yet (the campaign runs per unit: make mutants UNIT=name)"; exit 1
+else
+	@python3 dv/mutants/run.py --unit $(UNIT) --build $(BUILD)/mutants
+endif
+
+# ------------------------------------------------------------------------------
+# Housekeeping
+# ------------------------------------------------------------------------------
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
+
+.SECONDARY:
