@@ -1,0 +1,848 @@
+// =============================================================================
+// tb_dbl_ingress.sv
+// Unit testbench of request admission
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb;
+  import dbl_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Build figures
+  // ---------------------------------------------------------------------------
+
+`ifdef DBL_CFG_FORMAL
+  localparam int EXP_TRACKERS = 4;
+  localparam int EXP_SLOTS = 8;
+`else
+  localparam int EXP_TRACKERS = 32;
+  localparam int EXP_SLOTS = 64;
+`endif
+  localparam int EXP_ROOM = 2 * EXP_TRACKERS + 32;
+  localparam int MAX_BEATS = 4;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic                                clk;
+  logic                                rst_n;
+  logic                                req_valid;
+  logic                                req_ready;
+  op_e                                 req_op;
+  addr_t                               req_addr;
+  dom_t                                req_domain;
+  id_t                                 req_id;
+  beat_t                               req_data;
+  be_t                                 req_be;
+  logic                                req_last;
+  logic                                enable;
+  part_t     [   DOMAINS-1:0]          dom_part;
+  logic      [PARTITIONS-1:0][    3:0] part_weight;
+  logic      [PARTITIONS-1:0][TRK_W:0] part_min;
+  logic      [PARTITIONS-1:0][TRK_W:0] part_max;
+  logic                                replay_valid;
+  logic                                replay_ready;
+  slot_t                               replay_slot;
+  trk_t                                replay_trk;
+  logic      [           1:0]          replay_gen;
+  logic                                replay_err;
+  logic                                adm_valid;
+  logic                                adm_ready;
+  req_t                                adm_req;
+  logic                                credit_valid;
+  part_t                               credit_part;
+  logic                                trk_free_valid;
+  part_t                               trk_free_part;
+  logic                                rsp_done_valid;
+  rsp_done_t                           rsp_done;
+  logic                                pool_rd_en;
+  slot_t                               pool_rd_slot;
+  beat_t     [LINE_BEATS-1:0]          pool_rd_data;
+  be_t       [LINE_BEATS-1:0]          pool_rd_be;
+  logic                                malformed;
+
+  dbl_ingress u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_req_valid     (req_valid),
+      .o_req_ready     (req_ready),
+      .i_req_op        (req_op),
+      .i_req_addr      (req_addr),
+      .i_req_domain    (req_domain),
+      .i_req_id        (req_id),
+      .i_req_data      (req_data),
+      .i_req_be        (req_be),
+      .i_req_last      (req_last),
+      .i_enable        (enable),
+      .i_dom_part      (dom_part),
+      .i_part_weight   (part_weight),
+      .i_part_min      (part_min),
+      .i_part_max      (part_max),
+      .i_replay_valid  (replay_valid),
+      .o_replay_ready  (replay_ready),
+      .i_replay_slot   (replay_slot),
+      .i_replay_trk    (replay_trk),
+      .i_replay_gen    (replay_gen),
+      .i_replay_err    (replay_err),
+      .o_adm_valid     (adm_valid),
+      .i_adm_ready     (adm_ready),
+      .o_adm_req       (adm_req),
+      .i_credit_valid  (credit_valid),
+      .i_credit_part   (credit_part),
+      .i_trk_free_valid(trk_free_valid),
+      .i_trk_free_part (trk_free_part),
+      .i_rsp_done_valid(rsp_done_valid),
+      .i_rsp_done      (rsp_done),
+      .i_pool_rd_en    (pool_rd_en),
+      .i_pool_rd_slot  (pool_rd_slot),
+      .o_pool_rd_data  (pool_rd_data),
+      .o_pool_rd_be    (pool_rd_be),
+      .o_malformed     (malformed)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  int errors;
+  int checks;
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("FAIL tb_dbl_ingress: %s", what);
+      $error("check failed");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Request records
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    op_e                              op;
+    addr_t                            addr;
+    dom_t                             dom;
+    logic [2:0]                       beats;
+    logic [MAX_BEATS-1:0][BEAT_W-1:0] data;
+    logic [MAX_BEATS-1:0][BE_W-1:0]   be;
+  } stim_t;
+
+  // Expected record of an accepted request, indexed by its id
+  typedef struct {
+    bit    live;
+    bit    admitted;
+    int    seq;
+    stim_t stim;
+    part_t part;
+    bit    malformed;
+    bit    full;
+    slot_t slot;
+  } expect_t;
+
+  stim_t   send_q    [        $];
+  expect_t by_id     [      256];
+  int      id_of_slot[EXP_SLOTS];
+  int      next_id;
+  int      next_seq;
+  int      cycle;
+
+  function automatic int op_beats(op_e op);
+    return (op == OP_READ || op == OP_CLEAN_INV) ? 1 : 2;
+  endfunction
+
+  function automatic int rsp_beats(op_e op);
+    return (op == OP_READ) ? 2 : 1;
+  endfunction
+
+  function automatic stim_t make_req(op_e op, addr_t addr, dom_t dom, int beats, bit all_be);
+    stim_t r;
+    r.op    = op;
+    r.addr  = addr;
+    r.dom   = dom;
+    r.beats = 3'(beats);
+    for (int b = 0; b < MAX_BEATS; b++) begin
+      for (int w = 0; w < BEAT_W / 32; w++) r.data[b][w*32+:32] = $urandom();
+      r.be[b] = all_be ? '1 : {$urandom(), $urandom()};
+    end
+    return r;
+  endfunction
+
+  function automatic stim_t good_req(op_e op, addr_t addr, dom_t dom);
+    return make_req(op, addr, dom, op_beats(op), $urandom_range(0, 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Environment knobs and model state
+  // ---------------------------------------------------------------------------
+
+  int adm_ready_pct;
+  int valid_pct;
+  bit credits_on;
+  bit rsp_on;
+  int credit_delay;
+  int rsp_delay;
+  int held[PARTITIONS];
+  int room_used;
+  int admitted_new;
+  int admitted_replay;
+  int grants_of[PARTITIONS];
+  int malformed_seen;
+  int malformed_sent;
+  int first_adm_cycle;
+  int last_accept_cycle;
+
+  typedef struct packed {
+    int    due;
+    part_t part;
+  } credit_t;
+
+  typedef struct packed {
+    int    due;
+    slot_t slot;
+    int    beats;
+  } done_t;
+
+  credit_t       credit_q        [$];
+  done_t         done_q          [$];
+  int            readback_id;
+
+  // Replay request from the test sequence
+  bit            replay_req;
+  slot_t         replay_req_slot;
+  trk_t          replay_req_trk;
+  logic    [1:0] replay_req_gen;
+  bit            replay_req_err;
+  int            replays_pending;
+  bit            replay_drop;
+  int            new_at_replay;
+  bit            req_hold;
+
+  // Beat driver state
+  stim_t         cur;
+  bit            cur_active;
+  int            cur_beat;
+  bit            cur_first_done;
+
+  // ---------------------------------------------------------------------------
+  // Driver and monitor, one step per cycle at the falling edge
+  // ---------------------------------------------------------------------------
+
+  // Inputs are driven at the falling edge, and the handshakes that the next
+  // rising edge completes are judged here from registered outputs.
+  always @(negedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      req_valid      <= 1'b0;
+      credit_valid   <= 1'b0;
+      trk_free_valid <= 1'b0;
+      rsp_done_valid <= 1'b0;
+      pool_rd_en     <= 1'b0;
+      replay_valid   <= 1'b0;
+      adm_ready      <= 1'b0;
+    end else begin
+      step();
+    end
+  end
+
+  task automatic step();
+    int id;
+
+    if (malformed) malformed_seen++;
+
+    // Pool read-back of the slot read in the previous cycle, then its release
+    rsp_done_valid = 1'b0;
+    if (readback_id >= 0) begin
+      id = readback_id;
+      check(pool_rd_data[0] == by_id[id].stim.data[0] && pool_rd_be[0] == by_id[id].stim.be[0],
+            $sformatf("pool beat 0 of id %0d", id));
+      if (by_id[id].stim.beats >= 2) begin
+        check(pool_rd_data[1] == by_id[id].stim.data[1] && pool_rd_be[1] == by_id[id].stim.be[1],
+              $sformatf("pool beat 1 of id %0d", id));
+      end
+      rsp_done_valid = 1'b1;
+      rsp_done.slot  = by_id[id].slot;
+      rsp_done.beats = 2'(rsp_beats(by_id[id].stim.op));
+      room_used -= rsp_beats(by_id[id].stim.op);
+      id_of_slot[by_id[id].slot] = -1;
+      by_id[id].live             = 0;
+      readback_id                = -1;
+    end
+    pool_rd_en = 1'b0;
+    if (rsp_on && done_q.size() > 0 && done_q[0].due <= cycle) begin
+      pool_rd_en   = 1'b1;
+      pool_rd_slot = done_q[0].slot;
+      readback_id  = id_of_slot[done_q[0].slot];
+      void'(done_q.pop_front());
+    end
+
+    // Credit returns on both return ports
+    credit_valid   = 1'b0;
+    trk_free_valid = 1'b0;
+    if (credits_on && credit_q.size() > 0 && credit_q[0].due <= cycle) begin
+      credit_valid = 1'b1;
+      credit_part  = credit_q[0].part;
+      held[credit_q[0].part]--;
+      void'(credit_q.pop_front());
+    end
+    if (credits_on && credit_q.size() > 0 && credit_q[0].due <= cycle) begin
+      trk_free_valid = 1'b1;
+      trk_free_part  = credit_q[0].part;
+      held[credit_q[0].part]--;
+      void'(credit_q.pop_front());
+    end
+
+    // Admission sink
+    adm_ready = ($urandom_range(1, 100) <= adm_ready_pct);
+    if (adm_valid && adm_ready) on_admit();
+
+    // Replays
+    if (replay_drop) begin
+      replay_valid = 1'b0;
+      replay_drop  = 0;
+    end
+    if (!replay_valid && replay_req) begin
+      replay_valid = 1'b1;
+      replay_slot  = replay_req_slot;
+      replay_trk   = replay_req_trk;
+      replay_gen   = replay_req_gen;
+      replay_err   = replay_req_err;
+      replay_req   = 0;
+    end
+    if (replay_valid && replay_ready) begin
+      replays_pending++;
+      replay_drop = 1;
+    end
+
+    // Request beats, held until accepted
+    if (!req_hold) begin
+      req_valid = 1'b0;
+      if (!cur_active && send_q.size() > 0) begin
+        cur        = send_q.pop_front();
+        cur_active = 1;
+        cur_beat   = 0;
+      end
+      if (cur_active && $urandom_range(1, 100) <= valid_pct) begin
+        req_valid  = 1'b1;
+        req_op     = cur.op;
+        req_addr   = cur.addr;
+        req_domain = cur.dom;
+        req_id     = id_t'(next_id);
+        req_data   = cur.data[cur_beat%MAX_BEATS];
+        req_be     = cur.be[cur_beat%MAX_BEATS];
+        req_last   = (cur_beat == int'(cur.beats) - 1);
+        // Fields of later beats carry no meaning
+        if (cur_beat > 0) begin
+          req_op     = op_e'($urandom_range(0, 3));
+          req_addr   = {$urandom(), $urandom()};
+          req_domain = dom_t'($urandom());
+        end
+      end
+    end
+    if (req_valid && req_ready) begin
+      on_accept();
+      req_hold = 0;
+    end else begin
+      req_hold = req_valid;
+    end
+  endtask
+
+  task automatic on_accept();
+    int id;
+    id = next_id;
+    if (cur_beat == 0) begin
+      check(!by_id[id].live, "id free at acceptance");
+      by_id[id].live = 1;
+      by_id[id].admitted = 0;
+      by_id[id].seq = next_seq++;
+      by_id[id].stim = cur;
+      by_id[id].part = dom_part[cur.dom];
+      by_id[id].malformed = int'(cur.beats) != op_beats(cur.op);
+      by_id[id].full = !by_id[id].malformed && op_beats(cur.op) == 2 && (&cur.be[0]) &&
+          (&cur.be[1]);
+      last_accept_cycle = cycle;
+      if (by_id[id].malformed) malformed_sent++;
+    end
+    cur_beat++;
+    if (req_last) begin
+      cur_active = 0;
+      next_id    = (next_id + 1) % 256;
+    end
+  endtask
+
+  task automatic on_admit();
+    int id;
+    id = int'(adm_req.id);
+    if (first_adm_cycle < 0) first_adm_cycle = cycle;
+    if (adm_req.replay) begin
+      check(replays_pending > 0, "replay admitted after its handshake");
+      check(
+          adm_req.slot == replay_req_slot && adm_req.trk == replay_req_trk &&
+            adm_req.gen == replay_req_gen && adm_req.err == replay_req_err,
+          "replay fields from the replay port");
+      check(
+          id_of_slot[adm_req.slot] >= 0 && adm_req.id == id_t'(id_of_slot[adm_req.slot]) &&
+            adm_req.addr == by_id[id_of_slot[adm_req.slot]].stim.addr,
+          "replay record rebuilt from the slot");
+      replays_pending--;
+      admitted_replay++;
+      new_at_replay = admitted_new;
+      return;
+    end
+    check(by_id[id].live && !by_id[id].admitted, $sformatf("admitted id %0d is waiting", id));
+    check(
+        adm_req.op == by_id[id].stim.op && adm_req.addr == by_id[id].stim.addr &&
+          adm_req.dom == by_id[id].stim.dom && adm_req.part == by_id[id].part,
+        $sformatf("fields of id %0d", id));
+    check(adm_req.malformed == by_id[id].malformed, $sformatf("malformed flag of id %0d", id));
+    check(adm_req.full == by_id[id].full, $sformatf("full flag of id %0d", id));
+    check(!adm_req.replay && adm_req.trk == '0 && adm_req.gen == '0 && !adm_req.err,
+          "new request carries no replay fields");
+    check(id_of_slot[adm_req.slot] < 0, "slot of an admitted request is unique");
+    for (int o = 0; o < 256; o++) begin
+      if (by_id[o].live && !by_id[o].admitted && by_id[o].stim.addr == adm_req.addr &&
+          by_id[o].seq < by_id[id].seq) begin
+        check(0, $sformatf("id %0d overtakes older id %0d on its address", id, o));
+      end
+    end
+    by_id[id].admitted       = 1;
+    by_id[id].slot           = adm_req.slot;
+    id_of_slot[adm_req.slot] = id;
+    admitted_new++;
+    grants_of[adm_req.part]++;
+    held[adm_req.part]++;
+    room_used += rsp_beats(adm_req.op);
+    check(held[adm_req.part] <= int'(part_max[adm_req.part]), "partition within its maximum");
+    check(room_used <= EXP_ROOM, "response room never exceeded");
+    begin
+      int total;
+      total = 0;
+      for (int p = 0; p < PARTITIONS; p++) total += held[p];
+      check(total <= EXP_TRACKERS, "credits within the tracker count");
+    end
+    credit_q.push_back('{due: cycle + credit_delay, part: adm_req.part});
+    done_q.push_back('{due: cycle + rsp_delay, slot: adm_req.slot, beats: rsp_beats(adm_req.op)
+                     });
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence helpers
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_idle(int limit = 20000);
+    int n;
+    n = 0;
+    while ((send_q.size() > 0 || cur_active) && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    wait_cycles(40);
+  endtask
+
+  function automatic int waiting();
+    int n;
+    n = 0;
+    for (int i = 0; i < 256; i++) if (by_id[i].live && !by_id[i].admitted) n++;
+    return n;
+  endfunction
+
+  task automatic drain();
+    credits_on    = 1;
+    rsp_on        = 1;
+    adm_ready_pct = 100;
+    wait_idle();
+    for (
+        int n = 0; n < 5000 && (waiting() > 0 || done_q.size() > 0 || credit_q.size() > 0); n++
+    ) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+    check(waiting() == 0 && done_q.size() == 0, "every accepted request admitted and released");
+  endtask
+
+  task automatic default_config();
+    for (int d = 0; d < DOMAINS; d++) dom_part[d] = part_t'(d % PARTITIONS);
+    for (int p = 0; p < PARTITIONS; p++) begin
+      part_weight[p] = 4'd1;
+      part_min[p]    = '0;
+      part_max[p]    = (TRK_W+1)'(EXP_TRACKERS);
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    wait_cycles(3);
+    send_q.delete();
+    credit_q.delete();
+    done_q.delete();
+    for (int i = 0; i < 256; i++) by_id[i].live = 0;
+    for (int s = 0; s < EXP_SLOTS; s++) id_of_slot[s] = -1;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      held[p]      = 0;
+      grants_of[p] = 0;
+    end
+    cur_active      = 0;
+    room_used       = 0;
+    readback_id     = -1;
+    replays_pending = 0;
+    replay_req      = 0;
+    replay_drop     = 0;
+    req_hold        = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic addr_t unique_addr();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_latency();
+    send_q.push_back(good_req(OP_READ, unique_addr(), 8'd3));
+    first_adm_cycle = -1;
+    wait_cycles(12);
+    check(first_adm_cycle == last_accept_cycle + 2, $sformatf(
+          "admission %0d cycles after the beat", first_adm_cycle - last_accept_cycle));
+    drain();
+  endtask
+
+  task automatic test_acceptance();
+    op_e op;
+    valid_pct     = 70;
+    adm_ready_pct = 60;
+    for (int i = 0; i < 600; i++) begin
+      op = op_e'($urandom_range(0, 3));
+      send_q.push_back(good_req(op, addr_t'($urandom_range(0, 40)), dom_t'($urandom())));
+    end
+    drain();
+    valid_pct = 100;
+  endtask
+
+  task automatic test_malformed();
+    int sent;
+    sent = malformed_sent;
+    malformed_seen = 0;
+    send_q.push_back(make_req(OP_READ, unique_addr(), 8'd1, 2, 0));
+    send_q.push_back(make_req(OP_WRITE, unique_addr(), 8'd2, 1, 1));
+    send_q.push_back(make_req(OP_STASH, unique_addr(), 8'd3, 4, 1));
+    send_q.push_back(make_req(OP_CLEAN_INV, unique_addr(), 8'd4, 3, 0));
+    send_q.push_back(make_req(OP_WRITE, unique_addr(), 8'd5, 2, 1));
+    send_q.push_back(make_req(OP_STASH, unique_addr(), 8'd6, 3, 1));
+    drain();
+    check(malformed_sent - sent == 5 && malformed_seen == 5, $sformatf(
+          "malformed pulses %0d", malformed_seen));
+  endtask
+
+  task automatic test_same_address();
+    addr_t a;
+    a = unique_addr();
+    // Partition 2 holds no tracker room, so its request waits
+    part_max[2] = 1;
+    credits_on = 0;
+    dom_part[9] = 4'd2;
+    send_q.push_back(good_req(OP_READ, unique_addr(), 8'd9));
+    wait_idle();
+    send_q.push_back(good_req(OP_WRITE, a, 8'd9));
+    wait_idle();
+    // The domain moves to partition 5, whose queue is free
+    dom_part[9] = 4'd5;
+    send_q.push_back(good_req(OP_READ, a, 8'd9));
+    send_q.push_back(good_req(OP_READ, unique_addr(), 8'd10));
+    wait_idle();
+    wait_cycles(30);
+    check(waiting() == 2, $sformatf("younger same-address request waits (%0d)", waiting()));
+    drain();
+    part_max[2]   = (TRK_W + 1)'(EXP_TRACKERS);
+    dom_part[9]   = 4'd9;
+
+    // Random same-address traffic across moving domains
+    adm_ready_pct = 70;
+    credit_delay  = 5;
+    for (int i = 0; i < 800; i++) begin
+      if ($urandom_range(0, 20) == 0) dom_part[$urandom_range(0, 3)] = part_t'($urandom());
+      send_q.push_back(
+          good_req(
+          op_e'($urandom_range(0, 3)), addr_t'($urandom_range(0, 6)), dom_t'($urandom_range(0, 3))
+          ));
+      if (send_q.size() > 4) wait_cycles(1);
+    end
+    drain();
+    credit_delay = 2;
+    default_config();
+  endtask
+
+  task automatic test_weights();
+    int weights[4] = '{4, 2, 1, 1};
+    int start[4];
+    int total;
+    int sent[4];
+    default_config();
+    for (int p = 0; p < 4; p++) part_weight[p] = 4'(weights[p]);
+    credit_delay  = 1;
+    rsp_delay     = 2;
+    // Downstream takes half the cycles, so arbitration sets the shares
+    adm_ready_pct = 50;
+    for (int p = 0; p < PARTITIONS; p++) grants_of[p] = 0;
+    for (int p = 0; p < 4; p++) sent[p] = 0;
+    // Keep every partition backlogged
+    for (int n = 0; n < 12000; n++) begin
+      int low;
+      int lowest_wait;
+      lowest_wait = 1 << 30;
+      low = 0;
+      for (int p = 0; p < 4; p++) begin
+        if (sent[p] - grants_of[p] < lowest_wait) begin
+          lowest_wait = sent[p] - grants_of[p];
+          low = p;
+        end
+      end
+      if (send_q.size() < 2) begin
+        send_q.push_back(good_req(OP_READ, unique_addr(), dom_t'(low)));
+        sent[low]++;
+      end
+      if (n == 2000) for (int p = 0; p < 4; p++) start[p] = grants_of[p];
+      @(negedge clk);
+    end
+    total = 0;
+    for (int p = 0; p < 4; p++) total += grants_of[p] - start[p];
+    for (int p = 0; p < 4; p++) begin
+      real share;
+      share = real'(grants_of[p] - start[p]) / real'(total);
+      $display("weight %0d share %0.4f of %0d grants", weights[p], share, total);
+      check(share > weights[p] / 8.0 - 0.02 && share < weights[p] / 8.0 + 0.02, $sformatf(
+            "share of weight %0d is %0.4f", weights[p], share));
+    end
+    drain();
+    default_config();
+    credit_delay = 2;
+    rsp_delay    = 4;
+  endtask
+
+  task automatic test_credits();
+    int base;
+    int reserve;
+    // Maximum of one partition, no returns
+    credits_on = 0;
+    part_max[1] = 3;
+    base = admitted_new;
+    for (int i = 0; i < 8; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd1));
+    wait_idle();
+    check(admitted_new - base == 3, $sformatf("maximum 3 admitted %0d", admitted_new - base));
+    credits_on = 1;
+    drain();
+    default_config();
+
+    // Every tracker in use
+    credits_on = 0;
+    base = admitted_new;
+    for (int i = 0; i < EXP_TRACKERS + 6 && i < EXP_SLOTS - 2; i++) begin
+      send_q.push_back(good_req(OP_CLEAN_INV, unique_addr(), dom_t'(i % 3)));
+    end
+    wait_idle();
+    check(admitted_new - base == EXP_TRACKERS, $sformatf(
+          "tracker count %0d admitted %0d", EXP_TRACKERS, admitted_new - base));
+    credits_on = 1;
+    drain();
+
+    // Minimum held back for partition 1 while partition 0 floods
+    reserve     = EXP_TRACKERS / 4;
+    part_min[1] = (TRK_W + 1)'(reserve);
+    credits_on  = 0;
+    base        = admitted_new;
+    for (int i = 0; i < EXP_TRACKERS && i < EXP_SLOTS - 2; i++) begin
+      send_q.push_back(good_req(OP_READ, unique_addr(), 8'd0));
+    end
+    wait_idle();
+    check(held[0] == EXP_TRACKERS - reserve, $sformatf("unreserved trackers taken %0d", held[0]));
+    for (int i = 0; i < reserve + 2; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd1));
+    wait_idle();
+    check(held[1] == reserve, $sformatf("reserved trackers taken %0d", held[1]));
+    credits_on = 1;
+    drain();
+    default_config();
+  endtask
+
+  task automatic test_room();
+    int base;
+    rsp_on = 0;
+    base   = admitted_new;
+    for (int i = 0; i < EXP_SLOTS - 4; i++)
+      send_q.push_back(good_req(OP_READ, unique_addr(), 8'd4));
+    wait_idle();
+    check(
+        admitted_new - base == EXP_ROOM / 2 || (EXP_ROOM / 2 > EXP_SLOTS - 4 &&
+          admitted_new - base == EXP_SLOTS - 4),
+        $sformatf("reads within room admitted %0d", admitted_new - base));
+    check(room_used <= EXP_ROOM, "room held");
+    drain();
+
+    // Room for one beat left admits a write and holds a read
+    rsp_on = 0;
+    base   = admitted_new;
+    if (EXP_ROOM / 2 + 2 <= EXP_SLOTS) begin
+      send_q.push_back(good_req(OP_WRITE, unique_addr(), 8'd4));
+      for (int i = 0; i < (EXP_ROOM - 2) / 2; i++) begin
+        send_q.push_back(good_req(OP_READ, unique_addr(), 8'd4));
+      end
+    end
+    wait_idle();
+    if (EXP_ROOM - room_used == 1) begin
+      send_q.push_back(good_req(OP_READ, unique_addr(), 8'd5));
+      send_q.push_back(good_req(OP_WRITE, unique_addr(), 8'd6));
+      wait_idle();
+      check(room_used == EXP_ROOM && waiting() == 1, "last beat of room goes to the write");
+    end
+    drain();
+  endtask
+
+  task automatic test_replay();
+    int id;
+    int base;
+    int base_new;
+    // Admit a few requests and keep their slots
+    rsp_on = 0;
+    for (int i = 0; i < 3; i++) send_q.push_back(good_req(OP_WRITE, unique_addr(), 8'd7));
+    wait_idle();
+    id = -1;
+    for (int s = 0; s < EXP_SLOTS; s++) if (id_of_slot[s] >= 0 && id < 0) id = id_of_slot[s];
+    check(id >= 0, "a live slot to replay");
+
+    // No credits and no room for new requests, replay goes anyway
+    credits_on = 0;
+    part_max[8] = 1;
+    adm_ready_pct = 0;
+    for (int i = 0; i < 4; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd8));
+    wait_idle();
+    base            = admitted_replay;
+    replay_req_slot = by_id[id].slot;
+    replay_req_trk  = trk_t'(EXP_TRACKERS - 1);
+    replay_req_gen  = 2'd2;
+    replay_req_err  = 1'b1;
+    replay_req      = 1;
+    wait_cycles(3);
+    adm_ready_pct = 100;
+    wait_cycles(10);
+    check(admitted_replay == base + 1, "replay admitted while new requests wait");
+
+    // Replay ahead of backlogged new requests
+    part_max[8] = (TRK_W + 1)'(EXP_TRACKERS);
+    credits_on = 1;
+    adm_ready_pct = 0;
+    for (int i = 0; i < 4; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd10));
+    wait_idle();
+    base           = admitted_replay;
+    base_new       = admitted_new;
+    replay_req_err = 1'b0;
+    replay_req_gen = 2'd1;
+    replay_req     = 1;
+    wait_cycles(2);
+    adm_ready_pct = 100;
+    wait_cycles(10);
+    check(admitted_replay == base + 1 && new_at_replay - base_new <= 2, $sformatf(
+          "replay ahead of waiting requests (%0d before it)", new_at_replay - base_new));
+    drain();
+    default_config();
+  endtask
+
+  task automatic test_reset_in_traffic();
+    valid_pct     = 90;
+    adm_ready_pct = 50;
+    for (int i = 0; i < 200; i++) begin
+      send_q.push_back(
+          good_req(op_e'($urandom_range(0, 3)), addr_t'($urandom_range(0, 9)), dom_t'($urandom())));
+    end
+    wait_cycles(150);
+    do_reset();
+    valid_pct = 100;
+    for (int i = 0; i < 50; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd0));
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    errors          = 0;
+    checks          = 0;
+    cycle           = 0;
+    next_id         = 0;
+    next_seq        = 0;
+    adm_ready_pct   = 100;
+    valid_pct       = 100;
+    credits_on      = 1;
+    rsp_on          = 1;
+    credit_delay    = 2;
+    rsp_delay       = 4;
+    malformed_seen  = 0;
+    malformed_sent  = 0;
+    admitted_new    = 0;
+    admitted_replay = 0;
+    first_adm_cycle = -1;
+    enable          = 1'b1;
+    req_valid       = 1'b0;
+    req_op          = OP_READ;
+    req_addr        = '0;
+    req_domain      = '0;
+    req_id          = '0;
+    req_data        = '0;
+    req_be          = '0;
+    req_last        = 1'b0;
+    replay_valid    = 1'b0;
+    replay_slot     = '0;
+    replay_trk      = '0;
+    replay_gen      = '0;
+    replay_err      = 1'b0;
+    credit_valid    = 1'b0;
+    credit_part     = '0;
+    trk_free_valid  = 1'b0;
+    trk_free_part   = '0;
+    rsp_done_valid  = 1'b0;
+    rsp_done        = '0;
+    pool_rd_en      = 1'b0;
+    pool_rd_slot    = '0;
+    adm_ready       = 1'b0;
+    default_config();
+    do_reset();
+
+    test_latency();
+    test_acceptance();
+    test_malformed();
+    test_same_address();
+`ifndef DBL_CFG_FORMAL
+    test_weights();
+`endif
+    test_credits();
+    test_room();
+    test_replay();
+    test_reset_in_traffic();
+
+    if (errors == 0 && checks > 0) begin
+      $display("PASS tb_dbl_ingress (%0d checks, %0d admitted)", checks, admitted_new);
+      $finish;
+    end else begin
+      $display("FAIL tb_dbl_ingress (%0d of %0d checks failed)", errors, checks);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    #20ms;
+    $display("FAIL tb_dbl_ingress (timeout)");
+    $fatal(1);
+  end
+
+endmodule
