@@ -1,0 +1,2 @@
++define+DBL_CFG_FORMAL
+rtl/dbl_data_rsp.sv

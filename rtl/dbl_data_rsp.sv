@@ -1,0 +1,341 @@
+// =============================================================================
+// dbl_data_rsp.sv
+// Response buffer and upstream response port
+// =============================================================================
+
+module dbl_data_rsp
+  import dbl_pkg::*;
+#(
+    parameter  int unsigned STAGE_DEPTH = 4,
+    localparam int unsigned STAGE_CNT_W = $clog2(STAGE_DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Command results
+    input  logic                      i_cmd_valid,
+    input  id_t                       i_cmd_id,
+    input  status_e                   i_cmd_status,
+    input  slot_t                     i_cmd_slot,
+    input  logic                      i_cmd_two,
+    input  beat_t   [ LINE_BEATS-1:0] i_cmd_data,
+    output logic    [STAGE_CNT_W-1:0] o_cmd_count,
+
+    // Forwarded memory responses
+    input logic                     i_fwd_valid,
+    input id_t                      i_fwd_id,
+    input status_e                  i_fwd_status,
+    input slot_t                    i_fwd_slot,
+    input beat_t   [LINE_BEATS-1:0] i_fwd_data,
+
+    // Upstream response channel
+    output logic    o_rsp_valid,
+    input  logic    i_rsp_ready,
+    output id_t     o_rsp_id,
+    output status_e o_rsp_status,
+    output beat_t   o_rsp_data,
+    output logic    o_rsp_last,
+
+    // Response completion
+    output logic      o_rsp_done_valid,
+    output rsp_done_t o_rsp_done
+);
+
+  // ---------------------------------------------------------------------------
+  // Response record
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    id_t                    id;
+    status_e                status;
+    slot_t                  slot;
+    logic                   two;
+    beat_t [LINE_BEATS-1:0] data;
+  } rec_t;
+
+  localparam int unsigned REC_W = $bits(rec_t);
+  localparam int unsigned BUF_AW = $clog2(RSP_ROOM);
+  localparam int unsigned PF_DEPTH = 2;
+  localparam int unsigned PF_CNT_W = $clog2(PF_DEPTH + 1);
+
+  rec_t cmd_rec;
+  rec_t fwd_rec;
+  rec_t stage_head;
+  rec_t buf_wdata;
+  rec_t buf_rdata;
+  rec_t pf_head;
+  rec_t load_rec;
+
+  assign cmd_rec = '{
+          id: i_cmd_id,
+          status: i_cmd_status,
+          slot: i_cmd_slot,
+          two: i_cmd_two,
+          data: i_cmd_data
+      };
+
+  assign fwd_rec = '{
+          id: i_fwd_id,
+          status: i_fwd_status,
+          slot: i_fwd_slot,
+          two: 1'b1,
+          data: i_fwd_data
+      };
+
+  // ---------------------------------------------------------------------------
+  // Producer staging
+  // ---------------------------------------------------------------------------
+
+  // Forwarded records take the buffer write port first, so they are written
+  // the cycle after they arrive. Command results wait in a small staging
+  // FIFO whose occupancy throttles command issue.
+  logic fwd_valid_r;
+  rec_t fwd_rec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_valid_r <= 1'b0;
+    end else begin
+      fwd_valid_r <= i_fwd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fwd_valid) begin
+      fwd_rec_r <= fwd_rec;
+    end
+  end
+
+  logic                   stage_push;
+  logic                   stage_pop;
+  logic                   stage_full;
+  logic                   stage_empty;
+  logic [STAGE_CNT_W-1:0] stage_count;
+  logic                   bypass;
+
+  assign stage_push = i_cmd_valid && !bypass;
+  assign stage_pop  = !fwd_valid_r && !stage_empty;
+
+  dbl_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(STAGE_DEPTH)
+  ) u_stage (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (stage_push),
+      .i_data (cmd_rec),
+      .o_full (stage_full),
+      .i_pop  (stage_pop),
+      .o_data (stage_head),
+      .o_empty(stage_empty),
+      .o_count(stage_count)
+  );
+
+  assign o_cmd_count = stage_count;
+
+  // ---------------------------------------------------------------------------
+  // Buffer RAM
+  // ---------------------------------------------------------------------------
+
+  logic              buf_wr;
+  logic              buf_rd;
+  logic [BUF_AW-1:0] wr_ptr_r;
+  logic [BUF_AW-1:0] rd_ptr_r;
+  logic [ROOM_W-1:0] buf_count_r;
+  logic              rd_pending_r;
+
+  // The pointers hold random values until the first reset edge, so the RAM
+  // is not enabled during reset.
+  assign buf_wr    = i_rst_n && (fwd_valid_r || !stage_empty);
+  assign buf_wdata = fwd_valid_r ? fwd_rec_r : stage_head;
+
+  dbl_ram_2p #(
+      .DEPTH(RSP_ROOM),
+      .WIDTH(REC_W)
+  ) u_buf (
+      .i_clk    (i_clk),
+      .i_wr_en  (buf_wr),
+      .i_wr_addr(wr_ptr_r),
+      .i_wr_data(buf_wdata),
+      .i_rd_en  (buf_rd),
+      .i_rd_addr(rd_ptr_r),
+      .o_rd_data(buf_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r     <= '0;
+      rd_ptr_r     <= '0;
+      buf_count_r  <= '0;
+      rd_pending_r <= 1'b0;
+    end else begin
+      if (buf_wr) begin
+        wr_ptr_r <= (wr_ptr_r == BUF_AW'(RSP_ROOM - 1)) ? '0 : wr_ptr_r + 1'b1;
+      end
+      if (buf_rd) begin
+        rd_ptr_r <= (rd_ptr_r == BUF_AW'(RSP_ROOM - 1)) ? '0 : rd_ptr_r + 1'b1;
+      end
+      buf_count_r  <= buf_count_r + ROOM_W'(buf_wr) - ROOM_W'(buf_rd);
+      rd_pending_r <= buf_rd;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Prefetch
+  // ---------------------------------------------------------------------------
+
+  // The RAM answers a cycle late, so two records are fetched ahead of the
+  // output register. A read is issued only when the prefetch FIFO will have
+  // room for it, counting the read already in flight.
+  logic                pf_pop;
+  logic                pf_full;
+  logic                pf_empty;
+  logic [PF_CNT_W-1:0] pf_count;
+  logic [  PF_CNT_W:0] pf_claimed;
+
+  assign pf_claimed = (PF_CNT_W + 1)'(pf_count) + (PF_CNT_W + 1)'(rd_pending_r);
+  assign buf_rd     = i_rst_n && (buf_count_r != '0)
+                   && ((pf_claimed < (PF_CNT_W + 1)'(PF_DEPTH))
+                   ||  ((pf_claimed == (PF_CNT_W + 1)'(PF_DEPTH)) && pf_pop));
+
+  dbl_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(PF_DEPTH)
+  ) u_prefetch (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (rd_pending_r),
+      .i_data (buf_rdata),
+      .o_full (pf_full),
+      .i_pop  (pf_pop),
+      .o_data (pf_head),
+      .o_empty(pf_empty),
+      .o_count(pf_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------
+
+  logic    out_valid_r;
+  id_t     out_id_r;
+  status_e out_status_r;
+  slot_t   out_slot_r;
+  logic    out_two_r;
+  logic    out_last_r;
+  beat_t   out_data_r;
+  beat_t   out_next_r;
+  logic    out_take;
+  logic    out_free;
+  logic    out_load;
+  logic    buf_idle;
+
+  assign out_take = out_valid_r && i_rsp_ready;
+  assign out_free = !out_valid_r || (i_rsp_ready && out_last_r);
+
+  // A command result goes straight to the output register only when nothing
+  // older is waiting anywhere in the buffer.
+  assign buf_idle = pf_empty && !rd_pending_r && (buf_count_r == '0) && stage_empty && !fwd_valid_r;
+  assign bypass = out_free && buf_idle && i_cmd_valid;
+  assign pf_pop = out_free && !pf_empty;
+  assign out_load = pf_pop || bypass;
+  assign load_rec = pf_empty ? cmd_rec : pf_head;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_last_r  <= 1'b0;
+    end else if (out_load) begin
+      out_valid_r <= 1'b1;
+      out_last_r  <= !load_rec.two;
+    end else if (out_take) begin
+      out_valid_r <= !out_last_r;
+      out_last_r  <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      out_id_r     <= load_rec.id;
+      out_status_r <= load_rec.status;
+      out_slot_r   <= load_rec.slot;
+      out_two_r    <= load_rec.two;
+      out_data_r   <= load_rec.data[0];
+      out_next_r   <= load_rec.data[1];
+    end else if (out_take) begin
+      out_data_r <= out_next_r;
+    end
+  end
+
+  assign o_rsp_valid  = out_valid_r;
+  assign o_rsp_id     = out_id_r;
+  assign o_rsp_status = out_status_r;
+  assign o_rsp_data   = out_data_r;
+  assign o_rsp_last   = out_last_r;
+
+  // ---------------------------------------------------------------------------
+  // Completion
+  // ---------------------------------------------------------------------------
+
+  logic      done_valid_r;
+  rsp_done_t done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+    end else begin
+      done_valid_r <= out_take && out_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_take && out_last_r) begin
+      done_r.slot  <= out_slot_r;
+      done_r.beats <= out_two_r ? 2'd2 : 2'd1;
+    end
+  end
+
+  assign o_rsp_done_valid = done_valid_r;
+  assign o_rsp_done       = done_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_rsp_hold :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+      o_rsp_id
+  ) && $stable(
+      o_rsp_status
+  ) && $stable(
+      o_rsp_data
+  ) && $stable(
+      o_rsp_last
+  ));
+
+  a_rsp_consecutive :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_valid && i_rsp_ready && !o_rsp_last |=> o_rsp_valid && o_rsp_last
+  );
+
+  a_stage_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(stage_push && stage_full));
+
+  a_buf_overflow :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !(buf_wr && !buf_rd && (buf_count_r == ROOM_W'(RSP_ROOM)))
+  );
+
+  a_buf_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(buf_rd && (buf_count_r == '0)));
+
+  a_prefetch_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_pending_r && pf_full && !pf_pop));
+`endif
+
+endmodule
