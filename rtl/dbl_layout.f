@@ -7,6 +7,7 @@ rtl/lib/dbl_perm.sv
 rtl/dbl_ingress.sv
 rtl/dbl_idx.sv
 rtl/dbl_tag.sv
+rtl/dbl_repl_draw.sv
 rtl/dbl_repl.sv
 rtl/dbl_mshr_trk.sv
 rtl/dbl_mshr_wbb.sv

@@ -61,4 +61,715 @@ module dbl_repl
   output logic                             o_clear_done,
   output events_t                          o_events
 );
+
+  // ---------------------------------------------------------------------------
+  // Local parameters and types
+  // ---------------------------------------------------------------------------
+
+
+  localparam int unsigned META_BANKS = 16;
+  localparam int unsigned META_BANK_W = $clog2(META_BANKS);
+  localparam int unsigned BANK_DEPTH = ENTRIES / META_BANKS;
+  localparam int unsigned BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  localparam int unsigned META_W = $bits(meta_t);
+
+  localparam int unsigned CMD_DEPTH = 4;
+  localparam int unsigned CMD_W = $bits(rcmd_t);
+  localparam int unsigned CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
+  localparam int unsigned DCMD_DEPTH = 4;
+  localparam int unsigned DCMD_W = $bits(dcmd_t);
+  localparam int unsigned DCMD_COUNT_W = $clog2(DCMD_DEPTH + 1);
+
+  localparam logic [BANK_ADDR_W-1:0] CLEAR_LAST_ROW = BANK_ADDR_W'(BANK_DEPTH - 1);
+
+  // Work left for the command in the execute stage
+  typedef struct packed {
+    logic tag_read;
+    logic alloc;
+    logic tag_victim;
+    logic tag_new;
+    logic data_write;
+    logic mark;
+    logic release_done;
+  } jobs_t;
+
+  typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
+  typedef logic [META_BANK_W-1:0] bank_t;
+
+  // The entry is widened by one bit so that the shift also works at the
+  // formal size, where every bank holds a single word at row zero.
+  function automatic bank_addr_t row_of(input fptr_t fptr);
+    logic [FPTR_W:0] wide;
+    wide = {1'b0, fptr};
+    return BANK_ADDR_W'(wide >> META_BANK_W);
+  endfunction
+
+
+  // ---------------------------------------------------------------------------
+  // Generator and victim draw
+  // ---------------------------------------------------------------------------
+
+  dbl_repl_draw u_draw (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_draw_part  (i_draw_part),
+      .i_draw_take  (i_draw_take),
+      .o_draw_valid (o_draw_valid),
+      .o_draw_fptr  (o_draw_fptr),
+      .o_draw_tie   (o_draw_tie),
+      .o_draw_empty (o_draw_empty),
+      .o_draw_locked(o_draw_locked),
+      .i_part_bitmap(i_part_bitmap),
+      .i_gen_key    (i_gen_key),
+      .i_gen_reseed (i_gen_reseed),
+      .i_lock_valid (i_lock_valid),
+      .i_lock_fptr  (i_lock_fptr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Metadata banks and clear
+  // ---------------------------------------------------------------------------
+
+  logic                        clear_active_r;
+  logic                        clear_active_nxt;
+  logic                        clear_done_r;
+  logic                        clear_done_nxt;
+  bank_addr_t                  clear_row_r;
+  bank_addr_t                  clear_row_nxt;
+
+  logic                        meta_write;
+  fptr_t                       meta_write_fptr;
+  bank_t                       write_bank;
+  meta_t                       meta_write_data;
+  logic                        meta_read;
+  fptr_t                       meta_read_fptr;
+
+  logic       [META_BANKS-1:0] bank_en;
+  logic       [META_BANKS-1:0] bank_we;
+  bank_addr_t                  bank_addr        [META_BANKS];
+  logic       [    META_W-1:0] bank_wdata       [META_BANKS];
+  logic       [    META_W-1:0] bank_rdata       [META_BANKS];
+
+  always_comb begin
+    clear_active_nxt = clear_active_r;
+    clear_done_nxt   = clear_done_r;
+    clear_row_nxt    = clear_row_r;
+    if (clear_active_r) begin
+      clear_row_nxt = clear_row_r + 1'b1;
+      if (clear_row_r == CLEAR_LAST_ROW) begin
+        clear_active_nxt = 1'b0;
+        clear_done_nxt   = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_active_r <= 1'b1;
+      clear_done_r   <= 1'b0;
+      clear_row_r    <= '0;
+    end else begin
+      clear_active_r <= clear_active_nxt;
+      clear_done_r   <= clear_done_nxt;
+      clear_row_r    <= clear_row_nxt;
+    end
+  end
+
+  assign o_clear_done = clear_done_r;
+
+  // Bank ports
+  // The execute stage write wins over a read of the same bank, and the issue
+  // logic holds the read back in that case.
+  for (genvar b = 0; b < META_BANKS; b++) begin : g_bank
+    logic write_here;
+    logic read_here;
+
+    assign write_here = meta_write && (write_bank == bank_t'(b));
+    assign read_here  = meta_read && (meta_read_fptr[META_BANK_W-1:0] == bank_t'(b));
+
+    always_comb begin
+      bank_en[b]    = write_here || read_here;
+      bank_we[b]    = write_here;
+      bank_addr[b]  = write_here ? row_of(meta_write_fptr) : row_of(meta_read_fptr);
+      bank_wdata[b] = meta_write_data;
+      if (clear_active_r) begin
+        bank_en[b]    = 1'b1;
+        bank_we[b]    = 1'b1;
+        bank_addr[b]  = clear_row_r;
+        bank_wdata[b] = '0;
+      end
+    end
+
+    dbl_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(META_W)
+    ) u_meta (
+        .i_clk  (i_clk),
+        .i_en   (bank_en[b]),
+        .i_we   (bank_we[b]),
+        .i_addr (bank_addr[b]),
+        .i_wdata(bank_wdata[b]),
+        .o_rdata(bank_rdata[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command queue and issue
+  // ---------------------------------------------------------------------------
+
+  logic                    cmd_full;
+  logic                    cmd_empty;
+  logic                    cmd_pop;
+  logic  [      CMD_W-1:0] cmd_head_bits;
+  rcmd_t                   cmd_head;
+  logic  [CMD_COUNT_W-1:0] cmd_count;
+  rcmd_t                   release_cmd;
+
+  logic                    issue_valid;
+  logic                    issue_release;
+  logic                    issue_fire;
+  logic                    issue_conflict;
+  rcmd_t                   issue_cmd;
+  logic                    last_release_r;
+  logic                    last_release_nxt;
+
+  logic                    read_valid_r;
+  logic                    read_valid_nxt;
+  logic                    read_live_r;
+  logic                    read_live_nxt;
+  rcmd_t                   read_cmd_r;
+  rcmd_t                   read_cmd_nxt;
+  meta_t                   read_meta_r;
+  meta_t                   read_meta_now;
+  meta_t                   read_meta_fwd;
+  logic                    read_move;
+  bank_t                   read_bank;
+
+  logic                    exec_valid_r;
+  logic                    exec_done;
+
+  dbl_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_rcmd_valid && o_rcmd_ready),
+      .i_data (i_rcmd),
+      .o_full (cmd_full),
+      .i_pop  (cmd_pop),
+      .o_data (cmd_head_bits),
+      .o_empty(cmd_empty),
+      .o_count(cmd_count)
+  );
+
+  assign cmd_head     = rcmd_t'(cmd_head_bits);
+  assign o_rcmd_ready = !cmd_full;
+
+  always_comb begin
+    release_cmd      = '0;
+    release_cmd.kind = RC_RELEASE;
+    release_cmd.fptr = i_rel_fptr;
+  end
+
+  // Releases and decision commands alternate when both wait.
+  assign issue_valid = clear_done_r && (!cmd_empty || i_rel_valid);
+  assign issue_release = i_rel_valid && (cmd_empty || !last_release_r);
+  assign issue_cmd = issue_release ? release_cmd : cmd_head;
+  assign read_move = read_valid_r && (!exec_valid_r || exec_done);
+  assign issue_conflict = meta_write && (write_bank == issue_cmd.fptr[META_BANK_W-1:0]);
+  assign issue_fire = issue_valid && (!read_valid_r || read_move) && !issue_conflict;
+
+  assign cmd_pop = issue_fire && !issue_release;
+  assign o_rel_ready = issue_fire && issue_release;
+  assign meta_read = issue_fire;
+  assign meta_read_fptr = issue_cmd.fptr;
+
+  // ---------------------------------------------------------------------------
+  // Read stage
+  // ---------------------------------------------------------------------------
+
+  // The word read in the previous cycle is on the bank output only while
+  // read_live_r is set, after which the stage keeps its own copy. A write of
+  // the same entry by the execute stage replaces either.
+  assign read_bank = read_cmd_r.fptr[META_BANK_W-1:0];
+  assign read_meta_now = read_live_r ? meta_t'(bank_rdata[read_bank]) : read_meta_r;
+  assign read_meta_fwd = (meta_write && (meta_write_fptr == read_cmd_r.fptr))
+                       ? meta_write_data : read_meta_now;
+
+  always_comb begin
+    read_valid_nxt   = read_valid_r;
+    read_live_nxt    = 1'b0;
+    read_cmd_nxt     = read_cmd_r;
+    last_release_nxt = last_release_r;
+    if (read_move) begin
+      read_valid_nxt = 1'b0;
+    end
+    if (issue_fire) begin
+      read_valid_nxt   = 1'b1;
+      read_live_nxt    = 1'b1;
+      read_cmd_nxt     = issue_cmd;
+      last_release_nxt = issue_release;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r   <= 1'b0;
+      read_live_r    <= 1'b0;
+      last_release_r <= 1'b0;
+    end else begin
+      read_valid_r   <= read_valid_nxt;
+      read_live_r    <= read_live_nxt;
+      last_release_r <= last_release_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_cmd_r  <= read_cmd_nxt;
+    read_meta_r <= read_meta_fwd;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Execute stage
+  // ---------------------------------------------------------------------------
+
+  logic                         exec_valid_nxt;
+  logic                         exec_first_r;
+  logic                         exec_first_nxt;
+  // The write flag and the victim state are consumed when the jobs are loaded.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rcmd_t                        exec_cmd_r;
+  meta_t                        exec_meta_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  jobs_t                        exec_jobs_r;
+  jobs_t                        exec_jobs_nxt;
+  jobs_t                        exec_jobs_left;
+  jobs_t                        exec_work_left;
+  jobs_t                        load_jobs;
+  logic                         exec_retire;
+  logic                         exec_retired_r;
+  logic                         exec_retired_nxt;
+  addr_t                        exec_addr_r;
+  addr_t                        exec_addr_nxt;
+  logic                         exec_addr_ok_r;
+  logic                         exec_addr_ok_nxt;
+  logic                         exec_evict;
+  logic                         rdata_due_r;
+  // Only the address of a read tag is used, the rest is checked below.
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t                         victim_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  maint_op_t [             1:0] maint_r;
+  maint_op_t [             1:0] maint_nxt;
+  logic                         maint_retire_r;
+  logic                         maint_retire_nxt;
+  logic                         maint_busy;
+  logic                         maint_free;
+  logic                         maint_load;
+  tag_t                         new_tag;
+
+  logic                         dcmd_push;
+  dcmd_t                        dcmd_push_data;
+  logic                         dq_full;
+  logic                         dq_empty;
+  logic                         dq_push;
+  logic                         dq_pop;
+  logic      [      DCMD_W-1:0] dq_head_bits;
+  logic      [DCMD_COUNT_W-1:0] dq_count;
+  logic                         out_valid_r;
+  logic                         out_valid_nxt;
+  dcmd_t                        out_r;
+  dcmd_t                        out_nxt;
+  logic                         out_load;
+
+  logic                         wbb_fire;
+  logic                         rel_done_r;
+  logic                         rel_done_nxt;
+  events_t                      events_r;
+  events_t                      events_nxt;
+
+  // Jobs of the command entering the stage, from its metadata
+  always_comb begin
+    load_jobs = '0;
+    unique case (read_cmd_r.kind)
+      RC_INSTALL: begin
+        load_jobs.tag_read   = read_meta_fwd.valid && read_meta_fwd.dirty;
+        load_jobs.alloc      = read_meta_fwd.valid && read_meta_fwd.dirty;
+        load_jobs.tag_victim = read_meta_fwd.valid;
+        load_jobs.tag_new    = 1'b1;
+        load_jobs.data_write = read_cmd_r.write;
+        load_jobs.mark       = 1'b1;
+      end
+      RC_INVALIDATE: begin
+        load_jobs.alloc   = read_meta_fwd.valid && read_meta_fwd.dirty;
+        load_jobs.tag_new = 1'b1;
+        load_jobs.mark    = 1'b1;
+      end
+      RC_RELEASE: begin
+        load_jobs.tag_victim   = read_meta_fwd.valid;
+        load_jobs.release_done = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Metadata write in the first cycle of every command
+  assign meta_write      = exec_valid_r && exec_first_r;
+  assign meta_write_fptr = exec_cmd_r.fptr;
+  assign write_bank      = meta_write_fptr[META_BANK_W-1:0];
+
+  always_comb begin
+    meta_write_data = '0;
+    unique case (exec_cmd_r.kind)
+      RC_INSTALL: begin
+        meta_write_data.valid = 1'b1;
+        meta_write_data.dirty = exec_cmd_r.dirty;
+        meta_write_data.rptr  = exec_cmd_r.rptr;
+      end
+      RC_SET_DIRTY: begin
+        meta_write_data.valid = 1'b1;
+        meta_write_data.dirty = 1'b1;
+        meta_write_data.rptr  = exec_cmd_r.rptr;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Tag maintenance
+  assign maint_busy  = maint_r[0].valid || maint_r[1].valid;
+  assign maint_free  = !maint_busy || i_maint_ready;
+  assign exec_retire = (exec_cmd_r.kind == RC_INSTALL) || (exec_cmd_r.kind == RC_INVALIDATE);
+
+  always_comb begin
+    new_tag = '0;
+    if (exec_cmd_r.kind == RC_INSTALL) begin
+      new_tag.valid = 1'b1;
+      new_tag.dom   = exec_cmd_r.dom;
+      new_tag.addr  = exec_cmd_r.addr;
+      new_tag.fptr  = exec_cmd_r.fptr;
+    end
+  end
+
+  // A dirty victim's tag is read first, and the tag writes wait until its WBB
+  // entry is taken, so a later miss on the victim's address finds the entry.
+  always_comb begin
+    maint_nxt        = maint_r;
+    maint_retire_nxt = maint_retire_r;
+    exec_jobs_left   = exec_jobs_r;
+    maint_load       = 1'b0;
+
+    if (maint_free) begin
+      maint_nxt        = '0;
+      maint_retire_nxt = 1'b0;
+    end
+
+    if (exec_valid_r && maint_free) begin
+      if (exec_jobs_r.tag_read) begin
+        maint_load              = 1'b1;
+        maint_nxt[0].valid      = 1'b1;
+        maint_nxt[0].loc        = exec_meta_r.rptr;
+        exec_jobs_left.tag_read = 1'b0;
+      end else if (!exec_jobs_r.alloc) begin
+        if (exec_jobs_r.tag_victim) begin
+          maint_load                = 1'b1;
+          maint_nxt[0].valid        = 1'b1;
+          maint_nxt[0].write        = 1'b1;
+          maint_nxt[0].loc          = exec_meta_r.rptr;
+          exec_jobs_left.tag_victim = 1'b0;
+          if (exec_jobs_r.tag_new &&
+              ({exec_meta_r.rptr.skew, exec_meta_r.rptr.way}
+               != {exec_cmd_r.rptr.skew, exec_cmd_r.rptr.way})) begin
+            maint_nxt[1].valid     = 1'b1;
+            maint_nxt[1].write     = 1'b1;
+            maint_nxt[1].loc       = exec_cmd_r.rptr;
+            maint_nxt[1].wdata     = new_tag;
+            exec_jobs_left.tag_new = 1'b0;
+          end
+        end else if (exec_jobs_r.tag_new) begin
+          maint_load             = 1'b1;
+          maint_nxt[0].valid     = 1'b1;
+          maint_nxt[0].write     = 1'b1;
+          maint_nxt[0].loc       = exec_cmd_r.rptr;
+          maint_nxt[0].wdata     = new_tag;
+          exec_jobs_left.tag_new = 1'b0;
+        end
+        maint_retire_nxt = maint_load && exec_retire && !exec_jobs_left.tag_victim
+                         && !exec_jobs_left.tag_new;
+      end
+    end
+  end
+
+  // Data commands in the order VICTIM, WRITE, MARK, one per cycle
+  assign o_wbb_alloc_valid = exec_valid_r && exec_jobs_r.alloc && exec_addr_ok_r && !dq_full;
+  assign o_wbb_alloc_addr  = exec_addr_r;
+  assign o_wbb_alloc_owned = (exec_cmd_r.kind == RC_INVALIDATE);
+  assign o_wbb_alloc_trk   = exec_cmd_r.trk;
+  assign wbb_fire          = o_wbb_alloc_valid && i_wbb_alloc_ready;
+
+  always_comb begin
+    dcmd_push           = 1'b0;
+    dcmd_push_data      = '0;
+    dcmd_push_data.fptr = exec_cmd_r.fptr;
+
+    if (exec_valid_r && !dq_full) begin
+      if (exec_jobs_r.alloc) begin
+        if (wbb_fire) begin
+          dcmd_push           = 1'b1;
+          dcmd_push_data.kind = DC_VICTIM;
+          dcmd_push_data.wbb  = i_wbb_alloc_idx;
+        end
+      end else if (exec_jobs_r.data_write) begin
+        dcmd_push              = 1'b1;
+        dcmd_push_data.kind    = DC_WRITE;
+        dcmd_push_data.slot    = exec_cmd_r.slot;
+        dcmd_push_data.id      = exec_cmd_r.id;
+        dcmd_push_data.op      = exec_cmd_r.op;
+        dcmd_push_data.respond = 1'b1;
+      end else if (exec_jobs_r.mark && !exec_jobs_left.tag_victim && !exec_jobs_left.tag_new) begin
+        dcmd_push           = 1'b1;
+        dcmd_push_data.kind = DC_MARK;
+        dcmd_push_data.seq  = exec_cmd_r.seq;
+      end
+    end
+  end
+
+  assign victim_tag = i_maint_rdata;
+
+  // Stage state
+  always_comb begin
+    exec_jobs_nxt    = exec_jobs_left;
+    exec_retired_nxt = exec_retired_r || (maint_load && maint_retire_nxt);
+    exec_addr_nxt    = exec_addr_r;
+    exec_addr_ok_nxt = exec_addr_ok_r || rdata_due_r;
+
+    if (rdata_due_r) begin
+      exec_addr_nxt = victim_tag.addr;
+    end
+    if (wbb_fire) begin
+      exec_jobs_nxt.alloc = 1'b0;
+    end
+    if (dcmd_push && (dcmd_push_data.kind == DC_WRITE)) begin
+      exec_jobs_nxt.data_write = 1'b0;
+    end
+    if (dcmd_push && (dcmd_push_data.kind == DC_MARK)) begin
+      exec_jobs_nxt.mark = 1'b0;
+    end
+  end
+
+  // The release flag only marks the command for its done pulse.
+  always_comb begin
+    exec_work_left              = exec_jobs_nxt;
+    exec_work_left.release_done = 1'b0;
+  end
+
+  assign exec_done = exec_valid_r && (exec_work_left == '0);
+
+  always_comb begin
+    exec_valid_nxt = exec_valid_r && !exec_done;
+    exec_first_nxt = 1'b0;
+    if (read_move) begin
+      exec_valid_nxt = 1'b1;
+      exec_first_nxt = 1'b1;
+    end
+  end
+
+  assign exec_evict   = read_move && (read_cmd_r.kind == RC_INSTALL) && read_meta_fwd.valid;
+  assign rel_done_nxt = exec_done && exec_jobs_r.release_done;
+
+  always_comb begin
+    events_nxt              = '0;
+    events_nxt.global_evict = exec_evict;
+    events_nxt.writeback    = wbb_fire;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exec_valid_r   <= 1'b0;
+      exec_first_r   <= 1'b0;
+      exec_jobs_r    <= '0;
+      exec_retired_r <= 1'b0;
+      exec_addr_ok_r <= 1'b0;
+      rdata_due_r    <= 1'b0;
+      maint_r        <= '0;
+      maint_retire_r <= 1'b0;
+      rel_done_r     <= 1'b0;
+      events_r       <= '0;
+    end else begin
+      exec_valid_r   <= exec_valid_nxt;
+      exec_first_r   <= exec_first_nxt;
+      exec_jobs_r    <= read_move ? load_jobs : exec_jobs_nxt;
+      exec_retired_r <= read_move ? 1'b0 : exec_retired_nxt;
+      exec_addr_ok_r <= read_move ? (read_cmd_r.kind == RC_INVALIDATE) : exec_addr_ok_nxt;
+      rdata_due_r    <= maint_r[0].valid && !maint_r[0].write && i_maint_ready;
+      maint_r        <= maint_nxt;
+      maint_retire_r <= maint_retire_nxt;
+      rel_done_r     <= rel_done_nxt;
+      events_r       <= events_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_move) begin
+      exec_cmd_r  <= read_cmd_r;
+      exec_meta_r <= read_meta_fwd;
+      exec_addr_r <= read_cmd_r.addr;
+    end else begin
+      exec_addr_r <= exec_addr_nxt;
+    end
+  end
+
+  // Retire only counts in a cycle the port takes the writes, so it is gated
+  // with the ready it would otherwise repeat under.
+  assign o_maint        = maint_r;
+  assign o_maint_retire = maint_retire_r && i_maint_ready;
+  assign o_rel_done     = rel_done_r;
+  assign o_events       = events_r;
+
+  // ---------------------------------------------------------------------------
+  // Data command queue and output register
+  // ---------------------------------------------------------------------------
+
+  // An empty queue passes a command straight to the output register.
+  assign out_load       = !out_valid_r || i_dcmd_ready;
+  assign dq_pop         = out_load && !dq_empty;
+  assign dq_push        = dcmd_push && !(out_load && dq_empty);
+
+  dbl_fifo #(
+      .WIDTH(DCMD_W),
+      .DEPTH(DCMD_DEPTH)
+  ) u_dcmd_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (dq_push),
+      .i_data (dcmd_push_data),
+      .o_full (dq_full),
+      .i_pop  (dq_pop),
+      .o_data (dq_head_bits),
+      .o_empty(dq_empty),
+      .o_count(dq_count)
+  );
+
+  always_comb begin
+    out_valid_nxt = out_valid_r;
+    out_nxt       = out_r;
+    if (out_load) begin
+      out_valid_nxt = !dq_empty || dcmd_push;
+      out_nxt       = dq_empty ? dcmd_push_data : dcmd_t'(dq_head_bits);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= out_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_r <= out_nxt;
+  end
+
+  assign o_dcmd_valid = out_valid_r;
+  assign o_dcmd       = out_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_victim_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rdata_due_r |-> victim_tag.valid && (victim_tag.fptr == exec_cmd_r.fptr))
+  else $error("dbl_repl: victim tag does not point back at its entry");
+
+  a_dcmd_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dcmd_valid && !i_dcmd_ready |=> o_dcmd_valid && $stable(
+      o_dcmd
+  ))
+  else $error("dbl_repl: data command dropped or changed while stalled");
+
+  a_wbb_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wbb_alloc_valid && !i_wbb_alloc_ready |=> o_wbb_alloc_valid
+    && $stable(
+      {o_wbb_alloc_addr, o_wbb_alloc_owned, o_wbb_alloc_trk}
+  ))
+  else $error("dbl_repl: WBB request dropped or changed while stalled");
+
+  a_maint_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_busy && !i_maint_ready |=> $stable(
+      o_maint
+  ) && $stable(
+      maint_retire_r
+  ))
+  else $error("dbl_repl: maintenance op changed while stalled");
+
+  a_maint_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_maint[0].valid && o_maint[1].valid |->
+    ({o_maint[0].loc.skew, o_maint[0].loc.way} != {o_maint[1].loc.skew, o_maint[1].loc.way}))
+  else $error("dbl_repl: two maintenance ops on one RAM");
+
+  a_maint_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint[1].valid |-> o_maint[0].valid)
+  else $error("dbl_repl: maintenance op 1 without op 0");
+
+  a_retire_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    maint_retire_r |-> (o_maint[0].valid && o_maint[0].write))
+  else $error("dbl_repl: retire without a tag write");
+
+  a_retire_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    maint_load && maint_retire_nxt |-> !exec_retired_r)
+  else $error("dbl_repl: second retire for one command");
+
+  a_retire_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exec_done && exec_retire |-> exec_retired_nxt)
+  else $error("dbl_repl: install or invalidate finished without a retire");
+
+  a_rcmd_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rcmd_valid && !o_rcmd_ready |=> i_rcmd_valid && $stable(
+      i_rcmd
+  ))
+  else $error("dbl_repl: command dropped or changed while stalled");
+
+  a_rel_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rel_valid && !o_rel_ready |=> i_rel_valid && $stable(
+      i_rel_fptr
+  ))
+  else $error("dbl_repl: release dropped or changed while stalled");
+
+
+
+  a_cmd_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_pop |-> !cmd_empty && (cmd_count != '0))
+  else $error("dbl_repl: command queue underflow");
+
+  a_dcmd_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dq_push |-> !dq_full && (dq_count != DCMD_COUNT_W'(DCMD_DEPTH)))
+  else $error("dbl_repl: data command queue overflow");
+
+  a_bank_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    meta_read && meta_write |-> meta_read_fptr[META_BANK_W-1:0] != meta_write_fptr[META_BANK_W-1:0])
+  else $error("dbl_repl: metadata read and write on one bank");
+
+  a_clear_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    clear_active_r |-> !meta_read && !exec_valid_r)
+  else $error("dbl_repl: command issued during the metadata clear");
+`endif
+
 endmodule

@@ -1,0 +1,233 @@
+// =============================================================================
+// dbl_repl_draw.sv
+// Victim generator queue and partition draw
+// =============================================================================
+
+module dbl_repl_draw
+  import dbl_pkg::*;
+(
+  input  logic                     i_clk,
+  input  logic                     i_rst_n,
+
+  // Draw for one partition
+  input  part_t                    i_draw_part,
+  input  logic                     i_draw_take,
+  output logic                     o_draw_valid,
+  output fptr_t                    o_draw_fptr,
+  output logic                     o_draw_tie,
+  output logic                     o_draw_empty,
+  output logic                     o_draw_locked,
+
+  // Configuration and key
+  input  bitmap_t [PARTITIONS-1:0] i_part_bitmap,
+  input  key_t                     i_gen_key,
+  input  logic                     i_gen_reseed,
+
+  // Entries held by trackers
+  input  logic [TRACKERS-1:0]      i_lock_valid,
+  input  fptr_t [TRACKERS-1:0]     i_lock_fptr
+);
+
+  // ---------------------------------------------------------------------------
+  // Local parameters
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned GEN_DEPTH = 4;
+  localparam int unsigned GEN_FILL_W = $clog2(GEN_DEPTH + 1);
+  localparam int unsigned GEN_INDEX_W = $clog2(GEN_DEPTH);
+  localparam int unsigned SCALE_W = 16;
+  localparam int unsigned OFFSET_LSB = SCALE_W + 1;
+  localparam int unsigned DRAW_W = OFFSET_LSB + OFFSET_W;
+  localparam int unsigned COUNT_W = $clog2(REGIONS + 1);
+  localparam int unsigned PRODUCT_W = SCALE_W + COUNT_W;
+
+  localparam logic [GEN_FILL_W-1:0] GEN_FULL = GEN_FILL_W'(GEN_DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // Generator
+  // ---------------------------------------------------------------------------
+
+  addr_t                  gen_count_r;
+  addr_t                  gen_count_nxt;
+  logic                   gen_stage1_valid_r;
+  logic                   gen_stage1_valid_nxt;
+  logic                   gen_stage2_valid_r;
+  logic                   gen_stage2_valid_nxt;
+  logic                   gen_advance;
+  logic                   gen_push;
+  logic                   gen_pop;
+  // A draw uses the low DRAW_W bits of each output.
+  /* verilator lint_off UNUSEDSIGNAL */
+  addr_t                  gen_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [    DRAW_W-1:0] gen_queue_r          [GEN_DEPTH];
+  logic  [    DRAW_W-1:0] gen_queue_nxt        [GEN_DEPTH];
+  logic  [GEN_FILL_W-1:0] gen_fill_r;
+  logic  [GEN_FILL_W-1:0] gen_fill_nxt;
+  logic  [GEN_FILL_W-1:0] gen_fill_kept;
+
+  // Both stages move together while the output stage can drain into the queue.
+  assign gen_advance = !gen_stage2_valid_r || (gen_fill_r != GEN_FULL);
+  assign gen_push    = gen_advance && gen_stage2_valid_r;
+  assign gen_pop     = i_draw_take && o_draw_valid;
+
+  dbl_perm u_gen_perm (
+      .i_clk  (i_clk),
+      .i_en0  (gen_advance),
+      .i_en1  (gen_advance),
+      .i_key  (i_gen_key),
+      .i_tweak('0),
+      .i_data (gen_count_r),
+      .o_data (gen_out)
+  );
+
+  always_comb begin
+    gen_count_nxt        = gen_count_r;
+    gen_stage1_valid_nxt = gen_stage1_valid_r;
+    gen_stage2_valid_nxt = gen_stage2_valid_r;
+
+    if (gen_advance) begin
+      gen_count_nxt        = gen_count_r + 1'b1;
+      gen_stage1_valid_nxt = 1'b1;
+      gen_stage2_valid_nxt = gen_stage1_valid_r;
+    end
+
+    // A new key drops everything computed under the old one.
+    if (i_gen_reseed) begin
+      gen_count_nxt        = '0;
+      gen_stage1_valid_nxt = 1'b0;
+      gen_stage2_valid_nxt = 1'b0;
+    end
+  end
+
+  always_comb begin
+    gen_queue_nxt = gen_queue_r;
+    gen_fill_kept = gen_fill_r - GEN_FILL_W'(gen_pop);
+
+    if (gen_pop) begin
+      for (int i = 0; i < GEN_DEPTH - 1; i++) begin
+        gen_queue_nxt[i] = gen_queue_r[i+1];
+      end
+    end
+
+    if (gen_push) begin
+      gen_queue_nxt[gen_fill_kept[GEN_INDEX_W-1:0]] = gen_out[DRAW_W-1:0];
+    end
+
+    gen_fill_nxt = gen_fill_kept + GEN_FILL_W'(gen_push);
+    if (i_gen_reseed) begin
+      gen_fill_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_count_r        <= '0;
+      gen_stage1_valid_r <= 1'b0;
+      gen_stage2_valid_r <= 1'b0;
+      gen_fill_r         <= '0;
+    end else begin
+      gen_count_r        <= gen_count_nxt;
+      gen_stage1_valid_r <= gen_stage1_valid_nxt;
+      gen_stage2_valid_r <= gen_stage2_valid_nxt;
+      gen_fill_r         <= gen_fill_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    gen_queue_r <= gen_queue_nxt;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Victim draw
+  // ---------------------------------------------------------------------------
+
+  logic    [   DRAW_W-1:0] draw_word;
+  bitmap_t                 draw_bitmap;
+  logic    [  COUNT_W-1:0] draw_count;
+  // Only the integer part of the scaled draw is kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [PRODUCT_W-1:0] draw_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  region_t                 draw_rank;
+  region_t                 draw_below        [REGIONS];
+  logic    [  REGIONS-1:0] draw_onehot;
+  region_t                 draw_region;
+  logic    [ TRACKERS-1:0] draw_lock_hit;
+  logic    [ TRACKERS-1:0] draw_offset_match;
+
+  assign draw_word   = gen_queue_r[0];
+  assign draw_bitmap = i_part_bitmap[i_draw_part];
+
+  // Region count and rank
+  always_comb begin
+    draw_count = '0;
+    for (int i = 0; i < REGIONS; i++) begin
+      draw_count = draw_count + COUNT_W'(draw_bitmap[i]);
+    end
+  end
+
+  assign draw_product = draw_word[SCALE_W:1] * draw_count;
+  assign draw_rank    = draw_product[SCALE_W+:REGION_W];
+
+  // The set bits below each region are counted separately so that the select
+  // does not wait on a ripple of sixteen adders.
+  always_comb begin
+    for (int i = 0; i < REGIONS; i++) begin
+      draw_below[i] = '0;
+      for (int j = 0; j < i; j++) begin
+        draw_below[i] = draw_below[i] + REGION_W'(draw_bitmap[j]);
+      end
+      draw_onehot[i] = draw_bitmap[i] && (draw_below[i] == draw_rank);
+    end
+  end
+
+  always_comb begin
+    draw_region = '0;
+    for (int i = 0; i < REGIONS; i++) begin
+      if (draw_onehot[i]) begin
+        draw_region = draw_region | REGION_W'(i);
+      end
+    end
+  end
+
+  // Entry number
+  if (OFFSET_W > 0) begin : g_offset
+    for (genvar t = 0; t < TRACKERS; t++) begin : g_lock
+      assign draw_offset_match[t] =
+          (i_lock_fptr[t][OFFSET_W-1:0] == draw_word[OFFSET_LSB+:OFFSET_W]);
+    end
+    assign o_draw_fptr = {draw_region, draw_word[OFFSET_LSB+:OFFSET_W]};
+  end else begin : g_no_offset
+    assign draw_offset_match = '1;
+    assign o_draw_fptr       = draw_region;
+  end
+
+  // Locked entries
+  // The region part of each lock is matched against the one-hot select rather
+  // than the encoded region, which keeps the compare off the encoder output.
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_lock_hit
+    assign draw_lock_hit[t] = i_lock_valid[t] && draw_offset_match[t]
+                            && draw_onehot[i_lock_fptr[t][FPTR_W-1-:REGION_W]];
+  end
+
+  assign o_draw_valid  = (gen_fill_r != '0);
+  assign o_draw_tie    = draw_word[0];
+  assign o_draw_empty  = (draw_bitmap == '0);
+  assign o_draw_locked = |draw_lock_hit;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_draw_take |-> o_draw_valid)
+  else $error("dbl_repl_draw: draw taken from an empty queue");
+
+  a_gen_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_fill_r <= GEN_FULL)
+  else $error("dbl_repl_draw: generator queue overflow");
+`endif
+
+endmodule
