@@ -239,7 +239,7 @@ module dbl_csr
       end
       pslverr_nxt = i_apb_pwrite;
     end else begin
-      unique case (addr)
+      case (addr)
         ADDR_ID: begin
           prdata_nxt  = ID_VALUE;
           pslverr_nxt = i_apb_pwrite;
@@ -427,7 +427,7 @@ module dbl_csr
       count_r <= '0;
     end else begin
       for (int c = 0; c < COUNTERS; c++) begin
-        if (event_bits[c]) count_r[c] <= count_r[c] + CNT_W'(1);
+        if (event_bits[c]) count_r[c] <= count_r[c] + 1'b1;
       end
     end
   end

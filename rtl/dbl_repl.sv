@@ -393,7 +393,7 @@ module dbl_repl
   // Jobs of the command entering the stage, from its metadata
   always_comb begin
     load_jobs = '0;
-    unique case (read_cmd_r.kind)
+    case (read_cmd_r.kind)
       RC_INSTALL: begin
         load_jobs.tag_read   = read_meta_fwd.valid && read_meta_fwd.dirty;
         load_jobs.alloc      = read_meta_fwd.valid && read_meta_fwd.dirty;
@@ -423,7 +423,7 @@ module dbl_repl
 
   always_comb begin
     meta_write_data = '0;
-    unique case (exec_cmd_r.kind)
+    case (exec_cmd_r.kind)
       RC_INSTALL: begin
         meta_write_data.valid = 1'b1;
         meta_write_data.dirty = exec_cmd_r.dirty;

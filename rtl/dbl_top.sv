@@ -94,9 +94,13 @@ module dbl_top
   logic [PARTITIONS-1:0][TRK_W:0]   part_min;
   logic [PARTITIONS-1:0][TRK_W:0]   part_max;
   waycnt_t                          usable_ways;
-  logic [1:0]                       reloc_attempts;
   logic                             tie_skew1;
+
+  // Read by the relocation engine and the refresh sequencer, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0]                       reloc_attempts;
   logic [CNT_W-1:0]                 conflict_threshold;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Keys
   logic                             key_wr;
