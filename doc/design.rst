@@ -108,7 +108,11 @@ needs a new entry stalls while the list is full.
 
 A stalled decision re-reads its two sets and repeats its tracker search in
 every stalled cycle, so its inputs are never older than one cycle. A cycle in
-which the maintenance port is active has no lookup.
+which the maintenance port is active has no lookup, so a decision that stalls
+through a maintenance cycle holds tag data older than that cycle's writes and
+the pending entries it retires. It must not fire on that data and waits for
+its next re-read. Without this rule a later install can claim a location that
+an earlier install has just written (case P1 of the tag-pipeline model).
 
 4.2 Maintenance port
 --------------------

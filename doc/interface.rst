@@ -286,9 +286,14 @@ violation of isolation.
 4.2 Memory order
 ----------------
 
-At most one AXI write per line address is outstanding, and no read of an
-address is issued while a write of it is outstanding or queued. Write-backs of
-one address reach memory in the order their lines were written. After the
+At most one AXI write per line address is outstanding. A read of an address
+is not issued while a write of it that was queued before the read's request
+was decided is outstanding or queued. A write-back queued after that decision
+(another domain's line evicted by a younger install) may overtake the read, and
+the read may then return either value. Write-backs of one address reach memory
+in the order they enter the write-back buffer. After a write error the memory
+contents of the line are undefined, and a later read returns them with
+OKAY. After the
 response of a request, a later request of any domain that reads the address
 from memory sees every write the slice made to it on behalf of earlier
 requests.
