@@ -150,7 +150,8 @@ i_axi_rlast     in         1      Last beat of the burst
 
 Write data of a burst follows the order of the write addresses. Read data of
 different IDs may interleave, and the beats of one ID arrive in order.
-``o_axi_bready`` is high whenever the slice is out of reset. ``o_axi_rready``
+``o_axi_bready`` is high from the first clock edge at which ``i_rst_n`` is
+sampled high. ``o_axi_rready``
 depends only on the data store and is never low for longer than the data store
 needs to write two beats. An ``xRESP`` other than OKAY is an error.
 

@@ -198,6 +198,11 @@ module dbl_repl
         bank_addr[b]  = clear_row_r;
         bank_wdata[b] = '0;
       end
+
+      // Keep the banks idle in reset, where the control state is still random
+      if (!i_rst_n) begin
+        bank_en[b] = 1'b0;
+      end
     end
 
     dbl_ram_sp #(
