@@ -509,7 +509,13 @@ Address     Name                      Access  Description
 0x082C      CNT_STASHES               RO      Stash requests decided
 ==========  ========================  ======  =========================================
 
-Counters are 32 bits, wrap at 2^32 and reset to zero.
+Counters are 32 bits, wrap at 2^32 and reset to zero. A request is counted
+once, at its first decision, as a hit or a miss. A request that waits behind
+an older miss to its address counts as a miss, and its later replay is not
+counted again. A malformed request counts in neither, and ``CNT_STASHES``
+counts well-formed Stash requests only. ``CNT_INSTALLS``, ``CNT_UNCACHED`` and
+``CNT_CONFLICTS`` count every install, uncached service and conflict, including
+those of a waiter that misses on replay.
 
 7.1 Field definitions
 ---------------------
