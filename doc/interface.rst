@@ -456,7 +456,8 @@ The slice holds an active and a shadow key set. Each set has three 64-bit keys
 (skew 0, skew 1 and generator). Active keys are zero after reset, and the
 shadow set is empty. Software writes the six shadow words and then writes
 ``KEY_COMMIT``. When no key set is active, the commit makes the shadow set
-active at once and clears the generator counter. Otherwise the committed set
+active and clears the generator counter, and ``o_req_ready`` can rise within
+four cycles of the commit's access phase. Otherwise the committed set
 waits for a key refresh, which is not built in this release.
 
 The slice accepts no request before the RAM clear has ended and a key set is
@@ -465,7 +466,8 @@ active, so it never serves a request under the reset keys.
 7. Registers
 ============
 
-All registers are 32 bits wide. Reads of write-only fields return zero.
+All registers are 32 bits wide. Reads of write-only fields return zero, and
+write data outside the defined fields is ignored.
 Accesses to addresses not in the map return PSLVERR, and writes to read-only
 registers return PSLVERR. A write with an illegal value returns PSLVERR and
 changes nothing. The table below gives the map.
@@ -555,8 +557,8 @@ The following writes are illegal and return PSLVERR:
 
 * ``USABLE_WAYS`` outside its legal range, or ``RELOC_ATTEMPTS`` above 3;
 * a region bitmap that overlaps another partition's bitmap;
-* a weight of zero, a maximum of zero or above ``TRACKERS``, or a minimum
-  above the partition's maximum;
+* a weight of zero, a maximum of zero or above ``TRACKERS``, a minimum
+  above the partition's maximum, or a maximum below the partition's minimum;
 * a minimum that makes the sum of all minimums exceed ``TRACKERS - 1``;
 * a ``COMMAND`` write with a bit other than bit 0 set.
 
