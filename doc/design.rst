@@ -274,7 +274,10 @@ A tracker acts on memory only when every install and invalidation with
 installing or uncached Read or partial Write, ``DC_POOL_TO_WB`` into a WBB
 entry it owns for an uncached Write or Stash, or the response for a
 Clean-Invalidate miss. A WBB entry issues its AW only when its data is
-complete and no older WBB entry holds the same address.
+complete, no older WBB entry holds the same address and no tracker of that
+address has a read in flight or presented. The last condition covers a
+write-back that a younger install queues while an older read of the address
+waits for AR handshake.
 
 7.4 Replay and retirement
 -------------------------

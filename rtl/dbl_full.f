@@ -8,6 +8,7 @@ rtl/dbl_idx.sv
 rtl/dbl_tag.sv
 rtl/dbl_repl_draw.sv
 rtl/dbl_repl.sv
+rtl/dbl_mshr_chain.sv
 rtl/dbl_mshr_trk.sv
 rtl/dbl_mshr_wbb.sv
 rtl/dbl_mshr.sv

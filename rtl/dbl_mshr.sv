@@ -137,6 +137,7 @@ module dbl_mshr
   addr_t                   wbb_req_addr;
   logic                    wbb_req_grant;
   wbb_t                    wbb_req_idx;
+  logic [WBB_ENTRIES-1:0]  wbb_hold;
 
   dbl_mshr_wbb u_wbb (
       .i_clk         (i_clk),
@@ -154,6 +155,7 @@ module dbl_mshr
       .o_req_idx     (wbb_req_idx),
       .i_wr_valid    (i_wbb_wr_valid),
       .i_wr          (i_wbb_wr),
+      .i_hold        (wbb_hold),
       .o_busy        (wbb_busy),
       .o_addr        (wbb_addr),
       .o_new_valid   (wbb_new_valid),
@@ -243,6 +245,7 @@ module dbl_mshr
       .o_wbb_req_addr   (wbb_req_addr),
       .i_wbb_req_grant  (wbb_req_grant),
       .i_wbb_req_idx    (wbb_req_idx),
+      .o_wbb_hold       (wbb_hold),
       .o_dcmd_valid     (o_dcmd_valid),
       .i_dcmd_ready     (i_dcmd_ready),
       .o_dcmd           (o_dcmd),
@@ -270,7 +273,10 @@ module dbl_mshr
   assign o_axi_arlen   = AXI_LEN_LINE;
   assign o_axi_arsize  = AXI_SIZE_BEAT;
   assign o_axi_arburst = AXI_BURST_INCR;
-  assign o_axi_rready  = i_rbeat_ready;
+
+  // The data store ready comes from state that is not cleared by reset, so it
+  // is gated with the reset input to keep the port low during reset.
+  assign o_axi_rready = i_rbeat_ready && i_rst_n;
 
   // ---------------------------------------------------------------------------
   // Events

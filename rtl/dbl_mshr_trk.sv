@@ -1,6 +1,6 @@
 // =============================================================================
 // dbl_mshr_trk.sv
-// Miss tracker state, chains, replays and read requests
+// Miss tracker state, memory actions and read requests
 // =============================================================================
 
 module dbl_mshr_trk
@@ -70,6 +70,9 @@ module dbl_mshr_trk
   input  logic                             i_wbb_req_grant,
   input  wbb_t                             i_wbb_req_idx,
 
+  // Write-back buffer entries held behind reads
+  output logic [WBB_ENTRIES-1:0]           o_wbb_hold,
+
   // Data store commands
   output logic                             o_dcmd_valid,
   input  logic                             i_dcmd_ready,
@@ -95,10 +98,6 @@ module dbl_mshr_trk
   // ---------------------------------------------------------------------------
   // Types and constants
   // ---------------------------------------------------------------------------
-
-  localparam int unsigned COUNT_W = SLOT_W + 1;
-
-  typedef logic [COUNT_W-1:0] cnt_t;
 
   // Kind of primary
   typedef enum logic [2:0] {
@@ -189,8 +188,8 @@ module dbl_mshr_trk
   seq_t                    seq_nxt        [TRACKERS];
   logic  [TRACKERS-1:0]    hold_r;
   logic  [TRACKERS-1:0]    hold_nxt;
-  logic  [1:0]             gen_r          [TRACKERS];
-  logic  [1:0]             gen_nxt        [TRACKERS];
+  logic  [TRACKERS-1:0][1:0] gen_r;
+  logic  [TRACKERS-1:0][1:0] gen_nxt;
   logic  [TRACKERS-1:0]    replay_err_r;
   logic  [TRACKERS-1:0]    replay_err_nxt;
   logic  [TRACKERS-1:0]    rsp_err_r;
@@ -210,23 +209,6 @@ module dbl_mshr_trk
   logic  [WBB_ENTRIES-1:0] wbb_dep_r      [TRACKERS];
   logic  [WBB_ENTRIES-1:0] wbb_dep_nxt    [TRACKERS];
 
-  // Chains
-  slot_t                   head_r         [TRACKERS];
-  slot_t                   head_nxt       [TRACKERS];
-  slot_t                   tail_r         [TRACKERS];
-  slot_t                   tail_nxt       [TRACKERS];
-  logic  [TRACKERS-1:0]    chain_r;
-  logic  [TRACKERS-1:0]    chain_nxt;
-  slot_t                   link_r         [POOL_SLOTS];
-  slot_t                   cursor_r       [TRACKERS];
-  slot_t                   cursor_nxt     [TRACKERS];
-  logic  [TRACKERS-1:0]    cursor_valid_r;
-  logic  [TRACKERS-1:0]    cursor_valid_nxt;
-  cnt_t                    inflight_r     [TRACKERS];
-  cnt_t                    inflight_nxt   [TRACKERS];
-  logic  [TRACKERS-1:0]    stale_r;
-  logic  [TRACKERS-1:0]    stale_nxt;
-
   // Shared
   seq_t                    mark_r;
   logic  [TRACKERS-1:0]    match_r;
@@ -239,10 +221,7 @@ module dbl_mshr_trk
 
   logic  [TRACKERS-1:0]    dec_hit;
   logic  [TRACKERS-1:0]    dec_alloc;
-  logic  [TRACKERS-1:0]    dec_merge;
-  logic  [TRACKERS-1:0]    dec_done;
   logic  [TRACKERS-1:0]    dec_primary;
-  logic  [TRACKERS-1:0]    dec_replay;
   kind_e                   dec_kind;
   logic                    dec_hold;
 
@@ -250,12 +229,7 @@ module dbl_mshr_trk
     for (int t = 0; t < TRACKERS; t++) begin
       dec_hit[t]     = i_dec_valid && (i_dec.trk == trk_t'(t));
       dec_alloc[t]   = dec_hit[t] && (i_dec.kind == DEC_ALLOC);
-      dec_merge[t]   = dec_hit[t] && (i_dec.kind == DEC_MERGE);
-      dec_done[t]    = dec_hit[t] && (i_dec.kind == DEC_REPLAY_DONE);
       dec_primary[t] = dec_hit[t] && (i_dec.kind == DEC_REPLAY_PRIMARY);
-      dec_replay[t]  = dec_hit[t] && ((i_dec.kind == DEC_REPLAY_DONE)
-                                   || (i_dec.kind == DEC_REPLAY_PRIMARY)
-                                   || (i_dec.kind == DEC_REPLAY_SQUASH));
     end
     dec_kind = kind_of(i_dec.op, i_dec.hit, i_dec.install, i_dec.full);
     dec_hold = i_dec.install || ((i_dec.op == OP_CLEAN_INV) && i_dec.hit);
@@ -372,6 +346,17 @@ module dbl_mshr_trk
     end
   end
 
+  // A tracker leaves P_WAIT only with no dependency, so an entry of its
+  // address that appears later is a write-back that must follow its read.
+  always_comb begin
+    o_wbb_hold = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (active_r[t] && ((phase_r[t] == P_AR) || (phase_r[t] == P_RDATA))) begin
+        o_wbb_hold |= wbb_dep_r[t];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Arbitration
   // ---------------------------------------------------------------------------
@@ -380,19 +365,15 @@ module dbl_mshr_trk
   logic  [TRACKERS-1:0]    cmd_req;
   logic  [TRACKERS-1:0]    rel_req;
   logic  [TRACKERS-1:0]    wbb_req;
-  logic  [TRACKERS-1:0]    replay_req;
   trk_t                    ar_pick;
   trk_t                    cmd_pick;
   trk_t                    rel_pick;
   trk_t                    wbb_pick;
-  trk_t                    replay_pick;
   trk_t                    ar_last_r;
   trk_t                    cmd_last_r;
-  trk_t                    replay_last_r;
   logic                    ar_load;
   logic                    cmd_load;
   logic                    rel_load;
-  logic                    replay_load;
   logic                    ar_valid_r;
   trk_t                    ar_trk_r;
   addr_t                   ar_addr_r;
@@ -404,11 +385,6 @@ module dbl_mshr_trk
   logic                    rel_busy_r;
   trk_t                    rel_trk_r;
   fptr_t                   rel_fptr_r;
-  logic                    replay_valid_r;
-  slot_t                   replay_slot_r;
-  trk_t                    replay_trk_r;
-  logic  [1:0]             replay_gen_r;
-  logic                    replay_err_out_r;
   logic                    cmd_take;
 
   always_comb begin
@@ -417,21 +393,17 @@ module dbl_mshr_trk
       cmd_req[t]    = active_r[t] && ((phase_r[t] == P_RSP) || (phase_r[t] == P_TOWB));
       rel_req[t]    = active_r[t] && (phase_r[t] == P_REL);
       wbb_req[t]    = active_r[t] && (phase_r[t] == P_WBALLOC);
-      replay_req[t] = active_r[t] && (phase_r[t] == P_REPLAY) && cursor_valid_r[t]
-                   && !stale_r[t] && !dec_primary[t];
     end
 
     ar_pick     = rr_trk(ar_req, ar_last_r);
     cmd_pick    = rr_trk(cmd_req, cmd_last_r);
     rel_pick    = first_trk(rel_req);
     wbb_pick    = first_trk(wbb_req);
-    replay_pick = rr_trk(replay_req, replay_last_r);
 
     ar_load     = (|ar_req) && (!ar_valid_r || i_ar_ready);
     cmd_take    = cmd_valid_r && i_dcmd_ready;
     cmd_load    = (|cmd_req) && (!cmd_valid_r || i_dcmd_ready);
     rel_load    = (|rel_req) && !rel_busy_r;
-    replay_load = (|replay_req) && (!replay_valid_r || i_replay_ready);
 
     cmd_nxt        = '0;
     cmd_nxt.slot   = slot_r[cmd_pick];
@@ -481,16 +453,16 @@ module dbl_mshr_trk
   logic  [TRACKERS-1:0]    retire_ok;
   logic                    retire_any;
   trk_t                    retire_trk;
-  logic                    link_append;
-  slot_t                   link_append_idx;
-  logic                    link_prepend;
-  slot_t                   link_prepend_idx;
-  slot_t                   link_prepend_val;
+  logic  [TRACKERS-1:0]    replaying;
+  logic  [TRACKERS-1:0]    replay_start;
+  logic  [TRACKERS-1:0]    push_front;
+  slot_t                   push_front_slot;
+  logic  [TRACKERS-1:0]    chain_busy;
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      retire_ok[t] = active_r[t] && (phase_r[t] == P_REPLAY) && !chain_r[t]
-                  && (inflight_r[t] == '0) && !stale_r[t] && !dec_hit[t]
+      replaying[t] = active_r[t] && (phase_r[t] == P_REPLAY);
+      retire_ok[t] = replaying[t] && !chain_busy[t] && !dec_hit[t]
                   && !search_match[t] && !match_r[t];
     end
     retire_any = |retire_ok;
@@ -498,22 +470,12 @@ module dbl_mshr_trk
   end
 
   always_comb begin
-    logic  last_beat;
-    logic  enter_replay;
-    logic  entry_err;
-    slot_t head_mid;
-    logic  chain_mid;
+    logic last_beat;
+    logic entry_err;
 
-    last_beat        = 1'b0;
-    enter_replay     = 1'b0;
-    entry_err        = 1'b0;
-    head_mid         = '0;
-    chain_mid        = 1'b0;
-    link_append      = 1'b0;
-    link_append_idx  = '0;
-    link_prepend     = 1'b0;
-    link_prepend_idx = '0;
-    link_prepend_val = '0;
+    last_beat       = 1'b0;
+    entry_err       = 1'b0;
+    push_front_slot = slot_r[i_r_trk];
 
     for (int t = 0; t < TRACKERS; t++) begin
       active_nxt[t]       = active_r[t];
@@ -536,14 +498,8 @@ module dbl_mshr_trk
       own_idx_nxt[t]      = own_idx_r[t];
       read_err_nxt[t]     = read_err_r[t];
       beat_nxt[t]         = beat_r[t];
-      head_nxt[t]         = head_r[t];
-      tail_nxt[t]         = tail_r[t];
-      chain_nxt[t]        = chain_r[t];
-      cursor_nxt[t]       = cursor_r[t];
-      cursor_valid_nxt[t] = cursor_valid_r[t];
-      inflight_nxt[t]     = inflight_r[t];
-      stale_nxt[t]        = stale_r[t];
-      enter_replay        = 1'b0;
+      replay_start[t]     = 1'b0;
+      push_front[t]       = 1'b0;
       entry_err           = 1'b0;
 
       // Write-back dependencies
@@ -589,10 +545,8 @@ module dbl_mshr_trk
       end
 
       if (dec_alloc[t]) begin
-        part_nxt[t]  = i_dec.part;
-        gen_nxt[t]   = '0;
-        chain_nxt[t] = 1'b0;
-        stale_nxt[t] = 1'b0;
+        part_nxt[t] = i_dec.part;
+        gen_nxt[t]  = '0;
       end
 
       if (dec_primary[t]) begin
@@ -613,7 +567,7 @@ module dbl_mshr_trk
             case (kind_r[t])
               K_WR_FULL: begin
                 if (marked[t]) begin
-                  enter_replay = 1'b1;
+                  replay_start[t] = 1'b1;
                 end
               end
               K_CI_HIT: begin
@@ -661,10 +615,10 @@ module dbl_mshr_trk
               if (r_err_any && hold_r[t]) begin
                 phase_nxt[t] = P_REL;
               end else begin
-                enter_replay = 1'b1;
+                replay_start[t] = 1'b1;
               end
               replay_err_nxt[t] = r_err_any;
-              link_prepend      = (kind_r[t] == K_WR_PART);
+              push_front[t]     = (kind_r[t] == K_WR_PART);
             end
           end
         end
@@ -698,7 +652,7 @@ module dbl_mshr_trk
               phase_nxt[t]      = P_REL;
               replay_err_nxt[t] = 1'b1;
             end else begin
-              enter_replay      = 1'b1;
+              replay_start[t]   = 1'b1;
               replay_err_nxt[t] = rsp_err_r[t];
             end
           end
@@ -712,8 +666,8 @@ module dbl_mshr_trk
 
         P_RELWAIT: begin
           if (i_rel_done && (rel_trk_r == trk_t'(t))) begin
-            hold_nxt[t]  = 1'b0;
-            enter_replay = 1'b1;
+            hold_nxt[t]     = 1'b0;
+            replay_start[t] = 1'b1;
           end
         end
 
@@ -721,60 +675,9 @@ module dbl_mshr_trk
         end
       endcase
 
-      // Chain append, prepend and pop
-      head_mid  = head_r[t];
-      chain_mid = chain_r[t];
-      if (dec_merge[t]) begin
-        if (chain_r[t]) begin
-          link_append     = 1'b1;
-          link_append_idx = tail_r[t];
-        end else begin
-          head_mid = i_dec.slot;
-        end
-        chain_mid   = 1'b1;
-        tail_nxt[t] = i_dec.slot;
+      if (replay_start[t]) begin
+        phase_nxt[t] = P_REPLAY;
       end
-      head_nxt[t]  = head_mid;
-      chain_nxt[t] = chain_mid;
-
-      // A partial write replays its own slot ahead of the waiters
-      if (link_prepend && (i_r_trk == trk_t'(t)) && r_take && (phase_r[t] == P_RDATA)) begin
-        link_prepend_idx = slot_r[t];
-        link_prepend_val = head_mid;
-        head_nxt[t]      = slot_r[t];
-        chain_nxt[t]     = 1'b1;
-        if (!chain_mid) begin
-          tail_nxt[t] = slot_r[t];
-        end
-      end
-
-      if (dec_done[t] || dec_primary[t]) begin
-        head_nxt[t]  = link_r[head_r[t]];
-        chain_nxt[t] = (head_r[t] != tail_r[t]);
-      end
-
-      // Replay cursor
-      if (enter_replay) begin
-        phase_nxt[t]        = P_REPLAY;
-        cursor_nxt[t]       = head_nxt[t];
-        cursor_valid_nxt[t] = chain_nxt[t];
-      end else if (replay_load && (replay_pick == trk_t'(t))) begin
-        if (cursor_r[t] == tail_r[t]) begin
-          cursor_valid_nxt[t] = dec_merge[t];
-          cursor_nxt[t]       = i_dec.slot;
-        end else begin
-          cursor_nxt[t] = link_r[cursor_r[t]];
-        end
-      end else if (dec_merge[t] && !cursor_valid_r[t]) begin
-        cursor_valid_nxt[t] = 1'b1;
-        cursor_nxt[t]       = i_dec.slot;
-      end
-
-      // Replays in flight
-      inflight_nxt[t] = inflight_r[t]
-                      + cnt_t'(replay_load && (replay_pick == trk_t'(t)))
-                      - cnt_t'(dec_replay[t]);
-      stale_nxt[t]    = (stale_r[t] || dec_primary[t]) && (inflight_nxt[t] != '0);
 
       if (dec_primary[t]) begin
         phase_nxt[t] = P_WAIT;
@@ -808,17 +711,13 @@ module dbl_mshr_trk
       own_err_r      <= '0;
       read_err_r     <= '0;
       beat_r         <= '0;
-      chain_r        <= '0;
-      cursor_valid_r <= '0;
-      stale_r        <= '0;
+      gen_r          <= '0;
       match_r        <= '0;
       mark_r         <= '0;
       for (int t = 0; t < TRACKERS; t++) begin
-        phase_r[t]    <= P_IDLE;
-        kind_r[t]     <= K_READ_FILL;
-        gen_r[t]      <= '0;
-        inflight_r[t] <= '0;
-        wbb_dep_r[t]  <= '0;
+        phase_r[t]   <= P_IDLE;
+        kind_r[t]    <= K_READ_FILL;
+        wbb_dep_r[t] <= '0;
       end
     end else begin
       active_r       <= active_nxt;
@@ -830,19 +729,15 @@ module dbl_mshr_trk
       own_err_r      <= own_err_nxt;
       read_err_r     <= read_err_nxt;
       beat_r         <= beat_nxt;
-      chain_r        <= chain_nxt;
-      cursor_valid_r <= cursor_valid_nxt;
-      stale_r        <= stale_nxt;
+      gen_r          <= gen_nxt;
       match_r        <= search_match;
       if (i_mark_valid) begin
         mark_r <= i_mark_seq;
       end
       for (int t = 0; t < TRACKERS; t++) begin
-        phase_r[t]    <= phase_nxt[t];
-        kind_r[t]     <= kind_nxt[t];
-        gen_r[t]      <= gen_nxt[t];
-        inflight_r[t] <= inflight_nxt[t];
-        wbb_dep_r[t]  <= wbb_dep_nxt[t];
+        phase_r[t]   <= phase_nxt[t];
+        kind_r[t]    <= kind_nxt[t];
+        wbb_dep_r[t] <= wbb_dep_nxt[t];
       end
     end
   end
@@ -857,15 +752,6 @@ module dbl_mshr_trk
       fptr_r[t]    <= fptr_nxt[t];
       seq_r[t]     <= seq_nxt[t];
       own_idx_r[t] <= own_idx_nxt[t];
-      head_r[t]    <= head_nxt[t];
-      tail_r[t]    <= tail_nxt[t];
-      cursor_r[t]  <= cursor_nxt[t];
-    end
-    if (link_append) begin
-      link_r[link_append_idx] <= i_dec.slot;
-    end
-    if (link_prepend) begin
-      link_r[link_prepend_idx] <= link_prepend_val;
     end
   end
 
@@ -882,8 +768,6 @@ module dbl_mshr_trk
       cmd_last_r       <= '0;
       rel_valid_r      <= 1'b0;
       rel_busy_r       <= 1'b0;
-      replay_valid_r   <= 1'b0;
-      replay_last_r    <= '0;
       o_trk_free_valid <= 1'b0;
       o_rd_err         <= 1'b0;
     end else begin
@@ -915,13 +799,6 @@ module dbl_mshr_trk
         end
       end
 
-      if (replay_load) begin
-        replay_valid_r <= 1'b1;
-        replay_last_r  <= replay_pick;
-      end else if (i_replay_ready) begin
-        replay_valid_r <= 1'b0;
-      end
-
       o_trk_free_valid <= retire_any;
       o_rd_err         <= r_take && beat_r[i_r_trk] && r_err_any;
     end
@@ -940,29 +817,44 @@ module dbl_mshr_trk
       rel_trk_r  <= rel_pick;
       rel_fptr_r <= fptr_r[rel_pick];
     end
-    if (replay_load) begin
-      replay_slot_r    <= cursor_r[replay_pick];
-      replay_trk_r     <= replay_pick;
-      replay_gen_r     <= gen_r[replay_pick];
-      replay_err_out_r <= replay_err_r[replay_pick];
-    end
     if (retire_any) begin
       o_trk_free_part <= part_r[retire_trk];
     end
   end
 
-  assign o_ar_valid     = ar_valid_r;
-  assign o_ar_trk       = ar_trk_r;
-  assign o_ar_addr      = ar_addr_r;
-  assign o_dcmd_valid   = cmd_valid_r;
-  assign o_dcmd         = cmd_r;
-  assign o_rel_valid    = rel_valid_r;
-  assign o_rel_fptr     = rel_fptr_r;
-  assign o_replay_valid = replay_valid_r;
-  assign o_replay_slot  = replay_slot_r;
-  assign o_replay_trk   = replay_trk_r;
-  assign o_replay_gen   = replay_gen_r;
-  assign o_replay_err   = replay_err_out_r;
+  assign o_ar_valid   = ar_valid_r;
+  assign o_ar_trk     = ar_trk_r;
+  assign o_ar_addr    = ar_addr_r;
+  assign o_dcmd_valid = cmd_valid_r;
+  assign o_dcmd       = cmd_r;
+  assign o_rel_valid  = rel_valid_r;
+  assign o_rel_fptr   = rel_fptr_r;
+
+  // ---------------------------------------------------------------------------
+  // Chains and replays
+  // ---------------------------------------------------------------------------
+
+  dbl_mshr_chain u_chain (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_dec_valid       (i_dec_valid),
+      .i_dec_kind        (i_dec.kind),
+      .i_dec_trk         (i_dec.trk),
+      .i_dec_slot        (i_dec.slot),
+      .i_replaying       (replaying),
+      .i_replay_start    (replay_start),
+      .i_push_front      (push_front),
+      .i_push_front_slot (push_front_slot),
+      .i_gen             (gen_r),
+      .i_err             (replay_err_r),
+      .o_busy            (chain_busy),
+      .o_replay_valid    (o_replay_valid),
+      .i_replay_ready    (i_replay_ready),
+      .o_replay_slot     (o_replay_slot),
+      .o_replay_trk      (o_replay_trk),
+      .o_replay_gen      (o_replay_gen),
+      .o_replay_err      (o_replay_err)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -996,22 +888,15 @@ module dbl_mshr_trk
     i_dec_valid && (i_dec.kind == DEC_MERGE) |-> active_r[i_dec.trk])
   else $error("dbl_mshr_trk: merge into an inactive tracker");
 
-  a_replay_dec_inflight :
+  a_replay_dec_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec_valid && (i_dec.kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY, DEC_REPLAY_SQUASH})
-    |-> active_r[i_dec.trk] && (inflight_r[i_dec.trk] != '0))
-  else $error("dbl_mshr_trk: replay decision without a replay in flight");
-
-  a_chain_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_valid && (i_dec.kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY})
-    |-> chain_r[i_dec.trk] && (head_r[i_dec.trk] == i_dec.slot)
-        && (phase_r[i_dec.trk] == P_REPLAY))
-  else $error("dbl_mshr_trk: replay decision not at the chain head");
+    |-> active_r[i_dec.trk])
+  else $error("dbl_mshr_trk: replay decision for an inactive tracker");
 
   a_retire_unmatched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    retire_any |-> !match_r[retire_trk] && !search_match[retire_trk] && !chain_r[retire_trk])
+    retire_any |-> !match_r[retire_trk] && !search_match[retire_trk] && !chain_busy[retire_trk])
   else $error("dbl_mshr_trk: retirement after a recent match");
 
   a_rbeat_phase :
@@ -1047,13 +932,6 @@ module dbl_mshr_trk
   ))
   else $error("dbl_mshr_trk: release changed while stalled");
 
-  a_replay_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_replay_valid && !i_replay_ready
-    |=> o_replay_valid && $stable(
-      {o_replay_slot, o_replay_trk, o_replay_gen, o_replay_err}
-  ))
-  else $error("dbl_mshr_trk: replay changed while stalled");
 `endif
 
 endmodule

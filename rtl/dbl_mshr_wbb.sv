@@ -28,6 +28,9 @@ module dbl_mshr_wbb
   input  logic                             i_wr_valid,
   input  wbb_wr_t                          i_wr,
 
+  // Entries held behind a read of their address
+  input  logic [WBB_ENTRIES-1:0]           i_hold,
+
   // Entry state to the trackers
   output logic [WBB_ENTRIES-1:0]           o_busy,
   output addr_t [WBB_ENTRIES-1:0]          o_addr,
@@ -177,10 +180,13 @@ module dbl_mshr_wbb
   logic                    aw_take;
 
   // An entry waits for every older entry of its address to finish, so one
-  // write per address is outstanding and write-backs keep their order.
+  // write per address is outstanding and write-backs keep their order. It
+  // also waits while a tracker reads its address, because the read was
+  // ordered first and must not see the new data.
   always_comb begin
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      aw_ready_vec[e] = busy_r[e] && !issued_r[e] && (&filled_r[e]) && (older_r[e] == '0);
+      aw_ready_vec[e] = busy_r[e] && !issued_r[e] && (&filled_r[e]) && (older_r[e] == '0)
+                     && !i_hold[e];
     end
     aw_pick = first_wbb(aw_ready_vec);
     aw_load = (|aw_ready_vec) && (!aw_valid_r || i_axi_awready);
@@ -356,19 +362,21 @@ module dbl_mshr_wbb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_valid_r   <= 1'b0;
-      o_axi_bready <= 1'b0;
-      o_wr_err     <= 1'b0;
+      aw_valid_r <= 1'b0;
+      o_wr_err   <= 1'b0;
     end else begin
       if (aw_load) begin
         aw_valid_r <= 1'b1;
       end else if (i_axi_awready) begin
         aw_valid_r <= 1'b0;
       end
-      o_axi_bready <= 1'b1;
-      o_wr_err     <= b_take && b_err;
+      o_wr_err <= b_take && b_err;
     end
   end
+
+  // Ready follows the reset input directly. A register would still be low in
+  // the first cycle out of reset.
+  assign o_axi_bready = i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (aw_load) begin
@@ -441,10 +449,6 @@ module dbl_mshr_wbb
   a_wbuf_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pend_r |-> !wbuf_full)
   else $error("dbl_mshr_wbb: write beat buffer overflow");
-
-  a_bready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_axi_bready)
-  else $error("dbl_mshr_wbb: write response not ready");
 
   a_order_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(order_count) <= WBB_ENTRIES)

@@ -1,0 +1,300 @@
+// =============================================================================
+// dbl_mshr_chain.sv
+// Waiter chains and replay issue of the trackers
+// =============================================================================
+
+module dbl_mshr_chain
+  import dbl_pkg::*;
+(
+  input  logic                             i_clk,
+  input  logic                             i_rst_n,
+
+  // Decisions
+  input  logic                             i_dec_valid,
+  input  dec_kind_e                        i_dec_kind,
+  input  trk_t                             i_dec_trk,
+  input  slot_t                            i_dec_slot,
+
+  // Tracker state
+  input  logic [TRACKERS-1:0]              i_replaying,
+  input  logic [TRACKERS-1:0]              i_replay_start,
+  input  logic [TRACKERS-1:0]              i_push_front,
+  input  slot_t                            i_push_front_slot,
+  input  logic [TRACKERS-1:0][1:0]         i_gen,
+  input  logic [TRACKERS-1:0]              i_err,
+  output logic [TRACKERS-1:0]              o_busy,
+
+  // Replays
+  output logic                             o_replay_valid,
+  input  logic                             i_replay_ready,
+  output slot_t                            o_replay_slot,
+  output trk_t                             o_replay_trk,
+  output logic [1:0]                       o_replay_gen,
+  output logic                             o_replay_err
+);
+
+  // ---------------------------------------------------------------------------
+  // Types and functions
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned COUNT_W = SLOT_W + 1;
+
+  typedef logic [COUNT_W-1:0] cnt_t;
+
+  // Lowest set bit
+  function automatic trk_t first_trk(input logic [TRACKERS-1:0] req);
+    trk_t idx;
+    idx = '0;
+    for (int i = TRACKERS - 1; i >= 0; i--) begin
+      if (req[i]) begin
+        idx = trk_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Round-robin pick after the last grant
+  function automatic trk_t rr_trk(input logic [TRACKERS-1:0] req, input trk_t last);
+    logic [TRACKERS-1:0] upper;
+    for (int i = 0; i < TRACKERS; i++) begin
+      upper[i] = req[i] && (trk_t'(i) > last);
+    end
+    return (|upper) ? first_trk(upper) : first_trk(req);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  slot_t                   head_r         [TRACKERS];
+  slot_t                   head_nxt       [TRACKERS];
+  slot_t                   tail_r         [TRACKERS];
+  slot_t                   tail_nxt       [TRACKERS];
+  logic  [TRACKERS-1:0]    chain_r;
+  logic  [TRACKERS-1:0]    chain_nxt;
+  slot_t                   link_r         [POOL_SLOTS];
+  slot_t                   cursor_r       [TRACKERS];
+  slot_t                   cursor_nxt     [TRACKERS];
+  logic  [TRACKERS-1:0]    cursor_valid_r;
+  logic  [TRACKERS-1:0]    cursor_valid_nxt;
+  cnt_t                    inflight_r     [TRACKERS];
+  cnt_t                    inflight_nxt   [TRACKERS];
+  logic  [TRACKERS-1:0]    stale_r;
+  logic  [TRACKERS-1:0]    stale_nxt;
+
+  // ---------------------------------------------------------------------------
+  // Decision decode
+  // ---------------------------------------------------------------------------
+
+  logic  [TRACKERS-1:0]    dec_merge;
+  logic  [TRACKERS-1:0]    dec_done;
+  logic  [TRACKERS-1:0]    dec_primary;
+  logic  [TRACKERS-1:0]    dec_replay;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      dec_merge[t]   = i_dec_valid && (i_dec_trk == trk_t'(t)) && (i_dec_kind == DEC_MERGE);
+      dec_done[t]    = i_dec_valid && (i_dec_trk == trk_t'(t)) && (i_dec_kind == DEC_REPLAY_DONE);
+      dec_primary[t] = i_dec_valid && (i_dec_trk == trk_t'(t))
+                    && (i_dec_kind == DEC_REPLAY_PRIMARY);
+      dec_replay[t]  = i_dec_valid && (i_dec_trk == trk_t'(t))
+                    && ((i_dec_kind == DEC_REPLAY_DONE)
+                     || (i_dec_kind == DEC_REPLAY_PRIMARY)
+                     || (i_dec_kind == DEC_REPLAY_SQUASH));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Replay arbitration
+  // ---------------------------------------------------------------------------
+
+  logic  [TRACKERS-1:0]    replay_req;
+  trk_t                    replay_pick;
+  trk_t                    replay_last_r;
+  logic                    replay_load;
+  logic                    replay_valid_r;
+  slot_t                   replay_slot_r;
+  trk_t                    replay_trk_r;
+  logic  [1:0]             replay_gen_r;
+  logic                    replay_err_r;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      replay_req[t] = i_replaying[t] && cursor_valid_r[t] && !stale_r[t] && !dec_primary[t];
+    end
+
+    replay_pick = rr_trk(replay_req, replay_last_r);
+    replay_load = (|replay_req) && (!replay_valid_r || i_replay_ready);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chain next state
+  // ---------------------------------------------------------------------------
+
+  logic                    link_append;
+  slot_t                   link_append_idx;
+  logic                    link_prepend;
+  slot_t                   link_prepend_idx;
+  slot_t                   link_prepend_val;
+
+  always_comb begin
+    slot_t head_mid;
+    logic  chain_mid;
+
+    head_mid         = '0;
+    chain_mid        = 1'b0;
+    link_append      = 1'b0;
+    link_append_idx  = '0;
+    link_prepend     = 1'b0;
+    link_prepend_idx = '0;
+    link_prepend_val = '0;
+
+    for (int t = 0; t < TRACKERS; t++) begin
+      tail_nxt[t]         = tail_r[t];
+      cursor_nxt[t]       = cursor_r[t];
+      cursor_valid_nxt[t] = cursor_valid_r[t];
+
+      // Append, push front and pop
+      head_mid  = head_r[t];
+      chain_mid = chain_r[t];
+      if (dec_merge[t]) begin
+        if (chain_r[t]) begin
+          link_append     = 1'b1;
+          link_append_idx = tail_r[t];
+        end else begin
+          head_mid = i_dec_slot;
+        end
+        chain_mid   = 1'b1;
+        tail_nxt[t] = i_dec_slot;
+      end
+      head_nxt[t]  = head_mid;
+      chain_nxt[t] = chain_mid;
+
+      // A partial write replays its own slot ahead of the waiters
+      if (i_push_front[t]) begin
+        link_prepend     = 1'b1;
+        link_prepend_idx = i_push_front_slot;
+        link_prepend_val = head_mid;
+        head_nxt[t]      = i_push_front_slot;
+        chain_nxt[t]     = 1'b1;
+        if (!chain_mid) begin
+          tail_nxt[t] = i_push_front_slot;
+        end
+      end
+
+      if (dec_done[t] || dec_primary[t]) begin
+        head_nxt[t]  = link_r[head_r[t]];
+        chain_nxt[t] = (head_r[t] != tail_r[t]);
+      end
+
+      // Replay cursor
+      if (i_replay_start[t]) begin
+        cursor_nxt[t]       = head_nxt[t];
+        cursor_valid_nxt[t] = chain_nxt[t];
+      end else if (replay_load && (replay_pick == trk_t'(t))) begin
+        if (cursor_r[t] == tail_r[t]) begin
+          cursor_valid_nxt[t] = dec_merge[t];
+          cursor_nxt[t]       = i_dec_slot;
+        end else begin
+          cursor_nxt[t] = link_r[cursor_r[t]];
+        end
+      end else if (dec_merge[t] && !cursor_valid_r[t]) begin
+        cursor_valid_nxt[t] = 1'b1;
+        cursor_nxt[t]       = i_dec_slot;
+      end
+
+      // Replays in flight
+      inflight_nxt[t] = inflight_r[t]
+                      + cnt_t'(replay_load && (replay_pick == trk_t'(t)))
+                      - cnt_t'(dec_replay[t]);
+      stale_nxt[t]    = (stale_r[t] || dec_primary[t]) && (inflight_nxt[t] != '0);
+
+      o_busy[t] = chain_r[t] || (inflight_r[t] != '0) || stale_r[t];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_r        <= '0;
+      cursor_valid_r <= '0;
+      stale_r        <= '0;
+      replay_valid_r <= 1'b0;
+      replay_last_r  <= '0;
+      for (int t = 0; t < TRACKERS; t++) begin
+        inflight_r[t] <= '0;
+      end
+    end else begin
+      chain_r        <= chain_nxt;
+      cursor_valid_r <= cursor_valid_nxt;
+      stale_r        <= stale_nxt;
+      for (int t = 0; t < TRACKERS; t++) begin
+        inflight_r[t] <= inflight_nxt[t];
+      end
+
+      if (replay_load) begin
+        replay_valid_r <= 1'b1;
+        replay_last_r  <= replay_pick;
+      end else if (i_replay_ready) begin
+        replay_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      head_r[t]   <= head_nxt[t];
+      tail_r[t]   <= tail_nxt[t];
+      cursor_r[t] <= cursor_nxt[t];
+    end
+    if (link_append) begin
+      link_r[link_append_idx] <= i_dec_slot;
+    end
+    if (link_prepend) begin
+      link_r[link_prepend_idx] <= link_prepend_val;
+    end
+
+    if (replay_load) begin
+      replay_slot_r <= cursor_r[replay_pick];
+      replay_trk_r  <= replay_pick;
+      replay_gen_r  <= i_gen[replay_pick];
+      replay_err_r  <= i_err[replay_pick];
+    end
+  end
+
+  assign o_replay_valid = replay_valid_r;
+  assign o_replay_slot  = replay_slot_r;
+  assign o_replay_trk   = replay_trk_r;
+  assign o_replay_gen   = replay_gen_r;
+  assign o_replay_err   = replay_err_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_replay_dec_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_valid && (i_dec_kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY, DEC_REPLAY_SQUASH})
+    |-> (inflight_r[i_dec_trk] != '0))
+  else $error("dbl_mshr_chain: replay decision without a replay in flight");
+
+  a_chain_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_valid && (i_dec_kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY})
+    |-> chain_r[i_dec_trk] && (head_r[i_dec_trk] == i_dec_slot) && i_replaying[i_dec_trk])
+  else $error("dbl_mshr_chain: replay decision not at the chain head");
+
+  a_replay_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_replay_valid && !i_replay_ready
+    |=> o_replay_valid && $stable(
+      {o_replay_slot, o_replay_trk, o_replay_gen, o_replay_err}
+  ))
+  else $error("dbl_mshr_chain: replay changed while stalled");
+`endif
+
+endmodule
