@@ -537,4 +537,61 @@ module dbl_top
     .o_irq                (o_irq)
   );
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // No transfer is accepted before the clear and the first key set
+  a_req_ready_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |-> enable)
+  else $error("dbl_top: request port open before the slice is enabled");
+
+  // Response beats hold until taken
+  a_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+      {o_rsp_id, o_rsp_status, o_rsp_data, o_rsp_last}
+  ))
+  else $error("dbl_top: response beat changed before it was taken");
+
+  // AXI channels hold until accepted
+  a_axi_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      {o_axi_arid, o_axi_araddr}
+  ))
+  else $error("dbl_top: AR changed before it was accepted");
+
+  a_axi_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      {o_axi_awid, o_axi_awaddr}
+  ))
+  else $error("dbl_top: AW changed before it was accepted");
+
+  a_axi_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+      {o_axi_wdata, o_axi_wstrb, o_axi_wlast}
+  ))
+  else $error("dbl_top: W changed before it was accepted");
+
+  // Line bursts only
+  a_axi_ar_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid |-> o_axi_arlen == AXI_LEN_LINE && o_axi_arsize == AXI_SIZE_BEAT)
+  else $error("dbl_top: read burst is not one line");
+
+  a_axi_aw_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid |-> o_axi_awlen == AXI_LEN_LINE && o_axi_awsize == AXI_SIZE_BEAT)
+  else $error("dbl_top: write burst is not one line");
+
+  // Readies stay low in reset
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_req_ready && !o_axi_rready)
+  else $error("dbl_top: a port is open in reset");
+`endif
+
 endmodule
