@@ -1,0 +1,2 @@
++define+DBL_CFG_LAYOUT
+rtl/dbl_tag.sv
