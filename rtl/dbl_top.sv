@@ -588,9 +588,10 @@ module dbl_top
       o_axi_awvalid |-> o_axi_awlen == AXI_LEN_LINE && o_axi_awsize == AXI_SIZE_BEAT)
   else $error("dbl_top: write burst is not one line");
 
-  // Readies stay low in reset
+  // Readies stay low in reset. Registers hold their random start value until
+  // the first reset edge, so the check starts at the second.
   a_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_req_ready && !o_axi_rready)
+  assert property (@(posedge i_clk) !i_rst_n && $past(!i_rst_n) |-> !o_req_ready && !o_axi_rready)
   else $error("dbl_top: a port is open in reset");
 `endif
 
