@@ -1,0 +1,235 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py
+# Builds the slice testbench and runs the test list
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TB_FLIST = "dv/tb/dbl_tb.f"
+CONFIGS = {
+    "full":   "rtl/dbl_full.f",
+    "layout": "rtl/dbl_layout.f",
+    "formal": "rtl/dbl_formal.f",
+}
+
+# -----------------------------------------------------------------------------
+# Lists
+# -----------------------------------------------------------------------------
+
+
+def read_tests(path):
+    tests = []
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if len(words) < 3 or words[2] not in CONFIGS:
+                sys.exit(f"{path}:{number}: expected 'name seed config [plusargs]'")
+            tests.append({
+                "name": words[0],
+                "seed": int(words[1]),
+                "config": words[2],
+                "plusargs": words[3:],
+            })
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if not path:
+        return known
+    with open(path) as f:
+        for line in f:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def test_label(test):
+    return f"{test['name']}/{test['config']}/{test['seed']}"
+
+
+def is_known(test, known):
+    keys = (test["name"], f"{test['name']}/{test['config']}", test_label(test))
+    return any(key in known for key in keys)
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+
+
+def verilator_build(config, build_dir, jobs):
+    out = os.path.join(build_dir, "verilator", config)
+    os.makedirs(out, exist_ok=True)
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert", "-j", str(jobs),
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "--timescale", "1ns/1ps", "--x-initial", "unique", "-O2",
+        "-y", "rtl", "-y", "rtl/lib",
+        "-f", CONFIGS[config], "-f", TB_FLIST,
+        "--top-module", "dbl_tb", "-Mdir", out, "-o", "Vdbl_tb",
+    ]
+    log = os.path.join(out, "build.log")
+    with open(log, "w") as f:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
+    binary = os.path.join(out, "Vdbl_tb")
+    if result.returncode != 0 or not os.path.exists(binary):
+        return None, log
+    return binary, log
+
+
+def combined_flist(config, build_dir):
+    out = os.path.join(build_dir, "other")
+    os.makedirs(out, exist_ok=True)
+    path = os.path.join(out, f"{config}.f")
+    with open(path, "w") as f:
+        f.write("-y rtl\n-y rtl/lib\n+libext+.sv\n")
+        for source in (CONFIGS[config], TB_FLIST):
+            with open(os.path.join(ROOT, source)) as src:
+                f.write(src.read().rstrip("\n") + "\n")
+    return path
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+
+
+def judge(returncode, output, timed_out):
+    if timed_out:
+        return False, "wall-clock timeout"
+    if "watchdog" in output:
+        return False, "cycle watchdog"
+    for pattern in (r"^(ERROR|FATAL)\b.*$", r"^.*%(Error|Fatal).*$", r"^.*: error: .*$"):
+        match = re.search(pattern, output, re.M)
+        if match:
+            return False, match.group(0)[:160]
+    if returncode != 0:
+        return False, f"exit code {returncode}"
+    if "TEST PASSED" not in output:
+        return False, "no pass line"
+    return True, ""
+
+
+def run_one(test, args, binaries, flists):
+    label = test_label(test)
+    log = os.path.join(args.build_dir, "logs", label.replace("/", "_") + ".log")
+    plusargs = [f"+TEST={test['name']}", f"+SEED={test['seed']}"] + test["plusargs"]
+    if args.sim == "verilator":
+        binary = binaries.get(test["config"])
+        if binary is None:
+            return test, False, "build failed", []
+        cmd = [binary] + plusargs + [
+            f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2",
+            "+verilator+error+limit+100",
+        ]
+    else:
+        template = os.environ["SIM_OTHER_CMD"]
+        cmd = shlex.split(template.format(
+            flist=flists[test["config"]], seed=test["seed"], top="dbl_tb",
+            plusargs=" ".join(plusargs)))
+    start = time.time()
+    timed_out = False
+    try:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, errors="replace", timeout=args.timeout)
+        output = result.stdout
+        returncode = result.returncode
+    except subprocess.TimeoutExpired as exc:
+        output = exc.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        returncode = -1
+        timed_out = True
+    with open(log, "w") as f:
+        f.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
+        f.write(output)
+        f.write(f"\nwall time {time.time() - start:.1f} s\n")
+    passed, reason = judge(returncode, output, timed_out)
+    metrics = re.findall(r"^METRIC .*$", output, re.M)
+    return test, passed, reason, metrics
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the slice tests")
+    parser.add_argument("--sim", choices=["verilator", "other"], default="verilator")
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "verif"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--tests", default=os.path.join(ROOT, "dv", "tests", "tests.list"))
+    parser.add_argument("--list-known-issues", default=None)
+    parser.add_argument("--only", action="append", default=[],
+                        help="run only tests with this name (repeatable)")
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
+    args = parser.parse_args()
+    args.build_dir = os.path.abspath(args.build_dir)
+    os.makedirs(os.path.join(args.build_dir, "logs"), exist_ok=True)
+
+    tests = read_tests(args.tests)
+    if args.only:
+        tests = [t for t in tests if t["name"] in args.only]
+    known = read_known(args.list_known_issues)
+    configs = sorted({t["config"] for t in tests})
+
+    binaries = {}
+    flists = {}
+    if args.sim == "verilator":
+        # Builds share the machine; each may use every job slot while the others link
+        per_build = max(1, args.jobs)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as pool:
+            futures = {c: pool.submit(verilator_build, c, args.build_dir, per_build)
+                       for c in configs}
+            for config, future in futures.items():
+                binary, log = future.result()
+                if binary is None:
+                    print(f"build of {config} failed, see {log}", flush=True)
+                binaries[config] = binary
+    else:
+        if not os.environ.get("SIM_OTHER_CMD"):
+            print("SIM_OTHER_CMD is not set")
+            print("0 passed, 1 failed")
+            return 1
+        for config in configs:
+            flists[config] = combined_flist(config, args.build_dir)
+
+    passed = failed = known_count = 0
+    metrics = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, args, binaries, flists) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, reason, found = future.result()
+            label = test_label(test)
+            metrics += [f"{m} ({label})" for m in found]
+            if is_known(test, known):
+                known_count += 1
+                state = "passes" if ok else reason
+                print(f"KNOWN {label} ({state})", flush=True)
+            elif ok:
+                passed += 1
+                print(f"PASS {label}", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL {label} ({reason})", flush=True)
+
+    for line in metrics:
+        print(line)
+    if args.list_known_issues:
+        print(f"{known_count} known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed + known_count > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,302 @@
+// =============================================================================
+// dbl_props.sv
+// Slice invariants as concurrent assertions, bound to dbl_top
+// =============================================================================
+
+module dbl_props
+  import dbl_pkg::*;
+#(
+  parameter int unsigned PEND_DEPTH     = 8,
+  parameter int unsigned RESPONSE_BOUND = 4096
+) (
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+
+  // Store writes
+  input  logic                            i_tag_clear_done,
+  input  maint_op_t [1:0]                 i_maint,
+  input  logic                            i_meta_clear_done,
+  input  logic                            i_meta_write,
+  input  fptr_t                           i_meta_fptr,
+  input  meta_t                           i_meta_data,
+
+  // Busy entries
+  input  logic [PEND_DEPTH-1:0]           i_pend_valid,
+  input  logic [FPTR_W+1+RPTR_W-1:0]      i_pend_q       [PEND_DEPTH],
+  input  logic                            i_read_valid,
+  input  rcmd_t                           i_read_cmd,
+  input  logic                            i_exec_valid,
+  input  rcmd_t                           i_exec_cmd,
+
+  // Decision
+  input  logic                            i_fire,
+  input  logic                            i_hit_read,
+  input  logic                            i_hit_write,
+  input  logic                            i_hit_inv,
+  input  rptr_t                           i_hit_loc,
+  input  fptr_t                           i_hit_fptr,
+  input  req_t                            i_dec_req,
+
+  // Victim draw
+  input  logic                            i_draw_take,
+  input  logic                            i_draw_empty,
+  input  part_t                           i_draw_part,
+  input  fptr_t                           i_draw_fptr,
+  input  bitmap_t [PARTITIONS-1:0]        i_part_bitmap,
+
+  // Upstream channels
+  input  logic                            i_req_valid,
+  input  logic                            i_req_ready,
+  input  logic                            i_req_last,
+  input  logic                            i_rsp_valid,
+  input  logic                            i_rsp_ready,
+  input  logic                            i_rsp_last
+);
+
+  localparam int unsigned LOCS      = SKEWS * SETS * WAYS;
+  localparam bit          FULL_SCAN = LOCS <= 64;
+  localparam int unsigned PEND_LSB  = 1 + RPTR_W;
+
+  // ---------------------------------------------------------------------------
+  // Store shadows
+  // ---------------------------------------------------------------------------
+
+  // Both copies follow the RAM write ports, so they change at the same edge
+  // as the RAMs at every geometry.
+  tag_t  tag_shadow  [SKEWS][SETS][WAYS];
+  meta_t meta_shadow [ENTRIES];
+  logic  stores_live;
+
+  // The RAM clear that follows reset writes zeros, so the copies are zeroed
+  // in reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < SKEWS; s++) begin
+        for (int t = 0; t < SETS; t++) begin
+          for (int w = 0; w < WAYS; w++) tag_shadow[s][t][w] <= '0;
+        end
+      end
+      for (int e = 0; e < ENTRIES; e++) meta_shadow[e] <= '0;
+    end
+    for (int m = 0; m < 2; m++) begin
+      if (i_tag_clear_done && i_maint[m].valid && i_maint[m].write) begin
+        tag_shadow[i_maint[m].loc.skew][i_maint[m].loc.set][i_maint[m].loc.way] <=
+            i_maint[m].wdata;
+      end
+    end
+    if (i_meta_clear_done && i_meta_write) begin
+      meta_shadow[i_meta_fptr] <= i_meta_data;
+    end
+  end
+
+  assign stores_live = i_tag_clear_done && i_meta_clear_done;
+
+  // A release clears the metadata before its tag write reaches the
+  // maintenance port, so a location written in this cycle is not checked.
+  function automatic logic is_writing(input rptr_t loc);
+    logic writing;
+    writing = 1'b0;
+    for (int m = 0; m < 2; m++) begin
+      writing |= i_maint[m].valid && i_maint[m].write && (i_maint[m].loc == loc);
+    end
+    return writing;
+  endfunction
+
+  function automatic logic is_busy(input fptr_t fptr);
+    logic busy;
+    busy = 1'b0;
+    for (int p = 0; p < PEND_DEPTH; p++) begin
+      busy |= i_pend_valid[p] && (i_pend_q[p][PEND_LSB+:FPTR_W] == fptr);
+    end
+    busy |= i_read_valid && (i_read_cmd.kind == RC_RELEASE) && (i_read_cmd.fptr == fptr);
+    busy |= i_exec_valid && (i_exec_cmd.kind == RC_RELEASE) && (i_exec_cmd.fptr == fptr);
+    return busy;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Whole-store scans, formal geometry only
+  // ---------------------------------------------------------------------------
+
+  logic tag_to_meta_ok;
+  logic meta_to_tag_ok;
+  logic unique_ok;
+
+  if (FULL_SCAN) begin : g_scan
+    always_comb begin
+      tag_to_meta_ok = 1'b1;
+      for (int s = 0; s < SKEWS; s++) begin
+        for (int t = 0; t < SETS; t++) begin
+          for (int w = 0; w < WAYS; w++) begin
+            tag_t  tag;
+            meta_t meta;
+            tag  = tag_shadow[s][t][w];
+            meta = meta_shadow[tag.fptr];
+            if (tag.valid && !is_busy(tag.fptr) &&
+                !is_writing(rptr_t'({1'(s), set_t'(t), way_t'(w)}))) begin
+              tag_to_meta_ok &= meta.valid && (meta.rptr == rptr_t'({1'(s), set_t'(t), way_t'(w)}));
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      meta_to_tag_ok = 1'b1;
+      for (int e = 0; e < ENTRIES; e++) begin
+        meta_t meta;
+        tag_t  tag;
+        meta = meta_shadow[e];
+        if (meta.valid && !is_busy(fptr_t'(e))) begin
+          if (32'(meta.rptr.way) < WAYS) begin
+            tag = tag_shadow[meta.rptr.skew][meta.rptr.set][meta.rptr.way];
+            meta_to_tag_ok &= tag.valid && (tag.fptr == fptr_t'(e));
+          end else begin
+            meta_to_tag_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      tag_t flat[LOCS];
+      for (int s = 0; s < SKEWS; s++) begin
+        for (int t = 0; t < SETS; t++) begin
+          for (int w = 0; w < WAYS; w++) begin
+            flat[(s*SETS+t)*WAYS+w] = tag_shadow[s][t][w];
+          end
+        end
+      end
+      unique_ok = 1'b1;
+      for (int i = 0; i < LOCS; i++) begin
+        for (int j = i + 1; j < LOCS; j++) begin
+          if (flat[i].valid && flat[j].valid && !is_busy(flat[i].fptr) && !is_busy(flat[j].fptr)) begin
+            unique_ok &= (flat[i].addr != flat[j].addr) || (flat[i].dom != flat[j].dom);
+          end
+        end
+      end
+    end
+  end else begin : g_no_scan
+    assign tag_to_meta_ok = 1'b1;
+    assign meta_to_tag_ok = 1'b1;
+    assign unique_ok      = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hit checks, every geometry
+  // ---------------------------------------------------------------------------
+
+  logic  hit_fire;
+  logic  hit_way_ok;
+  tag_t  hit_tag;
+  meta_t hit_meta;
+
+  assign hit_fire   = i_fire && (i_hit_read || i_hit_write || i_hit_inv);
+  assign hit_way_ok = 32'(i_hit_loc.way) < WAYS;
+  assign hit_tag    = tag_shadow[i_hit_loc.skew][i_hit_loc.set][hit_way_ok ? i_hit_loc.way : '0];
+  assign hit_meta   = meta_shadow[i_hit_fptr];
+
+  // ---------------------------------------------------------------------------
+  // Victim draw
+  // ---------------------------------------------------------------------------
+
+  bitmap_t draw_bitmap;
+
+  assign draw_bitmap = i_part_bitmap[i_draw_part];
+
+  // ---------------------------------------------------------------------------
+  // Response progress
+  // ---------------------------------------------------------------------------
+
+  // Request IDs may repeat in the testbench, so simulation bounds the gap
+  // between answers while any request is open instead of each request's wait.
+  logic [31:0] open_r;
+  logic [31:0] wait_r;
+  logic        req_done;
+  logic        rsp_done;
+
+  assign req_done = i_req_valid && i_req_ready && i_req_last;
+  assign rsp_done = i_rsp_valid && i_rsp_ready && i_rsp_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+      wait_r <= '0;
+    end else begin
+      open_r <= open_r + 32'(req_done) - 32'(rsp_done);
+      if (rsp_done || (open_r == '0)) wait_r <= '0;
+      else if (i_rsp_ready || !i_rsp_valid) wait_r <= wait_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  a_tag_to_meta :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stores_live |-> tag_to_meta_ok)
+  else $error("dbl_props: valid tag whose entry does not point back");
+
+  a_meta_to_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stores_live |-> meta_to_tag_ok)
+  else $error("dbl_props: valid entry whose tag does not point back");
+
+  a_one_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stores_live |-> unique_ok)
+  else $error("dbl_props: two tags for one address and domain");
+
+  a_hit_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stores_live && hit_fire |->
+      hit_way_ok && hit_meta.valid && (hit_meta.rptr == i_hit_loc) && (hit_tag.fptr == i_hit_fptr))
+  else $error("dbl_props: hit on an entry whose pointers disagree");
+
+  a_hit_domain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stores_live && hit_fire |->
+      hit_tag.valid && (hit_tag.dom == i_dec_req.dom) && (hit_tag.addr == i_dec_req.addr))
+  else $error("dbl_props: hit on a line of another domain or address");
+
+  a_draw_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_draw_take && !i_draw_empty |->
+      draw_bitmap[i_draw_fptr[FPTR_W-1-:REGION_W]])
+  else $error("dbl_props: victim outside the partition's regions");
+
+  a_answer_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r != '0 |->
+      wait_r < RESPONSE_BOUND)
+  else $error("dbl_props: no answer for %0d cycles with requests open", RESPONSE_BOUND);
+
+endmodule
+
+bind dbl_top dbl_props u_props (
+  .i_clk             (i_clk),
+  .i_rst_n           (i_rst_n),
+  .i_tag_clear_done  (tag_clear_done),
+  .i_maint           (maint),
+  .i_meta_clear_done (repl_clear_done),
+  .i_meta_write      (u_repl.meta_write),
+  .i_meta_fptr       (u_repl.meta_write_fptr),
+  .i_meta_data       (u_repl.meta_write_data),
+  .i_pend_valid      (u_tag.pend_valid_r),
+  .i_pend_q          (u_tag.pend_q),
+  .i_read_valid      (u_repl.read_valid_r),
+  .i_read_cmd        (u_repl.read_cmd_r),
+  .i_exec_valid      (u_repl.exec_valid_r),
+  .i_exec_cmd        (u_repl.exec_cmd_r),
+  .i_fire            (u_tag.fire),
+  .i_hit_read        (u_tag.sel_hit_read),
+  .i_hit_write       (u_tag.sel_hit_write),
+  .i_hit_inv         (u_tag.sel_hit_inv),
+  .i_hit_loc         (u_tag.hit_loc),
+  .i_hit_fptr        (u_tag.hit_fptr),
+  .i_dec_req         (u_tag.d_req_r),
+  .i_draw_take       (draw_take),
+  .i_draw_empty      (draw_empty),
+  .i_draw_part       (draw_part),
+  .i_draw_fptr       (draw_fptr),
+  .i_part_bitmap     (part_bitmap),
+  .i_req_valid       (i_req_valid),
+  .i_req_ready       (o_req_ready),
+  .i_req_last        (i_req_last),
+  .i_rsp_valid       (o_rsp_valid),
+  .i_rsp_ready       (i_rsp_ready),
+  .i_rsp_last        (o_rsp_last)
+);

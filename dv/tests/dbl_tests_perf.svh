@@ -1,0 +1,160 @@
+// =============================================================================
+// dbl_tests_perf.svh
+// Latency and throughput measurements
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Unloaded read-hit latency
+// -----------------------------------------------------------------------------
+
+task test_lat_hit();
+  ref_req r;
+  ref_addr_t a;
+  longint latency;
+  longint worst;
+  bring_up();
+  worst = 0;
+  for (int i = 0; i < 8; i++) begin
+    a = pool_addr(11, i);
+    serial_read(a, 8'(i));
+    r = mk(REF_READ, a, 8'(i));
+    serial(r);
+    if (!r.pred.hit) fail("latency probe was not predicted to hit");
+    latency = r.first_valid_cycle - r.accept_cycle;
+    if (latency > worst) worst = latency;
+  end
+  $display("METRIC read_hit_latency %0d", worst);
+  if (worst > 10) fail($sformatf("read hit latency %0d cycles exceeds 10", worst));
+endtask
+
+// -----------------------------------------------------------------------------
+// Hit bandwidth from four domains
+// -----------------------------------------------------------------------------
+
+task test_bw_hits();
+  ref_addr_t lines[$];
+  ref_dom_t doms[$];
+  longint beats0;
+  longint first;
+  longint last;
+  longint beats;
+  real fraction;
+  int count;
+  bring_up();
+
+  // Warm up serialized and keep the lines the model still holds
+  set_memory(4);
+  for (int d = 0; d < 4; d++) begin
+    for (int i = 0; i < 32; i++) begin
+      ref_addr_t a;
+      a = pool_addr(12 + d, i);
+      serial_read(a, 8'(d + 1));
+    end
+  end
+  for (int d = 0; d < 4; d++) begin
+    for (int i = 0; i < 32; i++) begin
+      if (model.holds(8'(d + 1), pool_addr(12 + d, i))) begin
+        lines.push_back(pool_addr(12 + d, i));
+        doms.push_back(8'(d + 1));
+      end
+    end
+  end
+  set_memory(60);
+
+  // Back-to-back random hits with the response port always ready
+  serial_mode = 0;
+  gap_pct = 0;
+  rsp_ready_pct = 100;
+  if (!$value$plusargs("COUNT=%d", count)) count = 2000;
+  beats0 = rsp_beats_total;
+  for (int i = 0; i < count; i++) begin
+    int k;
+    k = $urandom_range(lines.size() - 1);
+    send(mk(REF_READ, lines[k], doms[k]));
+    while (drv_q.size() > 16) @(posedge vif.clk);
+    if (i == 0) begin
+      while (rsp_beats_total == beats0) @(posedge vif.clk);
+      first = rsp_last_cycle;
+    end
+  end
+  wait_idle();
+  last = rsp_last_cycle;
+  beats = rsp_beats_total - beats0;
+  fraction = real'(beats) / real'(last - first + 1);
+  $display("METRIC hit_bandwidth %0.3f", fraction);
+  if (fraction < 0.90) fail($sformatf("hit bandwidth %0.3f below 0.90", fraction));
+endtask
+
+// -----------------------------------------------------------------------------
+// Miss streams
+// -----------------------------------------------------------------------------
+
+task test_miss_stream();
+  longint first;
+  longint last;
+  longint done0;
+  int count;
+  real rate;
+  ref_req r;
+  ref_req head;
+  bring_up();
+  serial_mode = 0;
+  set_memory(60);
+  gap_pct = 0;
+  rsp_ready_pct = 100;
+  if (!$value$plusargs("COUNT=%d", count)) count = 2000;
+  done0 = rsp_count;
+  for (int i = 0; i < count; i++) begin
+    r = mk(REF_READ, rand_addr(), 8'($urandom_range(3)));
+    if (i == 0) head = r;
+    send(r);
+    while (drv_q.size() > 16) @(posedge vif.clk);
+  end
+  wait_idle(400000);
+  last = rsp_last_cycle;
+  first = head.accept_cycle;
+  rate = real'(rsp_count - done0) / real'(last - first + 1);
+  $display("METRIC miss_lines_per_cycle %0.3f", rate);
+  if (rate <= 0.01) fail($sformatf("miss stream carried only %0.3f lines per cycle", rate));
+endtask
+
+// Full-line write misses into a store already filled with dirty lines
+task test_dirty_miss_stream();
+  longint first;
+  longint last;
+  longint done0;
+  int count;
+  int fill;
+  real rate;
+  ref_req r;
+  ref_req head;
+  bring_up();
+  serial_mode = 0;
+  set_regions(0, 16'h000F);
+  set_memory(60);
+  gap_pct = 0;
+  rsp_ready_pct = 100;
+
+  // Fill the partition's four regions with dirty lines
+  fill = 8 * 4 * (ENTRIES / 16);
+  for (int i = 0; i < fill; i++) begin
+    send(mk(REF_WRITE, rand_addr(), 8'd1, rand_line()));
+    while (drv_q.size() > 16) @(posedge vif.clk);
+  end
+  wait_idle(400000);
+
+  if (!$value$plusargs("COUNT=%d", count)) count = 1500;
+  done0 = rsp_count;
+  for (int i = 0; i < count; i++) begin
+    r = mk(REF_WRITE, rand_addr(), 8'd1, rand_line());
+    if (i == 0) head = r;
+    send(r);
+    while (drv_q.size() > 16) @(posedge vif.clk);
+  end
+  wait_idle(400000);
+  last = rsp_last_cycle;
+  first = head.accept_cycle;
+  rate = real'(rsp_count - done0) / real'(last - first + 1);
+  $display("METRIC dirty_miss_lines_per_cycle %0.3f", rate);
+  if (rate <= 0.01) fail($sformatf("dirty miss stream carried only %0.3f lines per cycle", rate));
+endtask
