@@ -52,7 +52,12 @@ def make_copy(root, folder, row=None):
     lines = path.read_text(encoding="utf-8").splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # Edits above the line move it: take the old text where it now stands,
+        # provided it stands there once only
+        places = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return False
+        index = places[0]
     original = lines[index]
     indent = original[: len(original) - len(original.lstrip())]
     ending = "\n" if original.endswith("\n") else ""
