@@ -92,6 +92,8 @@ UNIT_RESULTS := $(foreach unit,$(UNITS), \
                   $(BUILD)/test/unit/$(unit)/verilator.result \
                   $(BUILD)/test/unit/$(unit)/other.result)
 TOP_RESULTS  := $(BUILD)/test/top/verilator.result $(BUILD)/test/top/other.result
+TOP_LIST_verilator := dv/tests/tests.list
+TOP_LIST_other     := dv/tests/tests_other.list
 
 test: $(UNIT_RESULTS) $(TOP_RESULTS)
 	@awk '{ passed += $$1; failed += $$2; count_p = $$1; count_f = $$2; \
@@ -156,7 +158,8 @@ $(BUILD)/test/top/%.result: FORCE
 	@mkdir -p $(@D); log=$(@D)/$*.log; \
 	if [ ! -f dv/run_tests.py ]; then \
 	  echo "0 1 top $*: dv/run_tests.py is missing" > $@; exit 0; fi; \
-	timeout $(TOP_TIMEOUT) python3 dv/run_tests.py --sim $* > $$log 2>&1; rc=$$?; \
+	timeout $(TOP_TIMEOUT) python3 dv/run_tests.py --sim $* --build-dir $(BUILD)/test/top/$* \
+	  --tests $(TOP_LIST_$*) --list-known-issues dv/tests/known_issues.list > $$log 2>&1; rc=$$?; \
 	line=$$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -1); \
 	if [ -z "$$line" ]; then \
 	  echo "0 1 top $*: no closing line (exit $$rc), see $$log" > $@; exit 0; fi; \

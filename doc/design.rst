@@ -295,3 +295,71 @@ most one a cycle, queued).
 On a read error the tracker asks for a release of its entry, answers the
 primary MEM_ERR through ``rbeat`` forwarding, and replays its waiters with
 ``err``.
+
+8. Unit Details
+===============
+
+8.1 Admission
+-------------
+
+Each partition queue is first in, first out, so a blocked head holds back its
+own partition only. Weighted round-robin interleaves grants and starts its
+search after the partition granted last. A partition keeps unused grants of a
+round until no eligible partition has any left. Eligibility is registered one
+cycle ahead, so a credit return or a change of a minimum or maximum takes
+effect one cycle late. Apart from the quota rule of the interface
+specification, admission grants only while at least one tracker is free, so a
+minimum raised at run time never takes the credit count past the tracker
+count. A skid register behind ``o_adm_req`` keeps ``i_adm_ready`` out of the
+arbitration path, and no new request is granted while a replay is offered.
+
+8.2 Index stages
+----------------
+
+Both stages move together when the output is empty or taken, so ``o_ready``
+follows ``i_ready`` combinationally. A commit with no active key set copies the
+shadow set as it stood before that cycle, and ``o_gen_reseed`` pulses in the
+first cycle that ``o_gen_key`` shows the new key.
+
+8.3 Tag stage
+-------------
+
+A tag is busy only when it is valid and its entry equals a busy entry of the
+pending list. A generator output is taken only when everything else the
+install needs is free, so a blocked output never consumes one. An empty
+partition is recognized before a conflict and is not counted as one. A
+decision may fire in a maintenance cycle on the previous cycle's read, because
+the pending entry retired in that cycle is still seen. Its data is stale only
+in the following cycle. The decision's own previous install or
+Clean-Invalidate hit counts as a locked entry.
+
+8.4 Install engine
+------------------
+
+The next command's metadata read overlaps the current command's tag writes. A
+same-entry metadata write is forwarded into a command already read. For a
+dirty victim the tag is read, the WBB entry taken and ``DC_VICTIM`` sent before
+the tag writes, so the victim's address is in the WBB before its tag becomes
+invalid. ``DC_MARK`` leaves in or after the cycle of the last tag write.
+
+8.5 Data store
+--------------
+
+One command is taken per cycle across the three ports. ``DC_WRITE`` always
+reads its entry and writes the merged line two cycles later. A mark is
+reported two cycles after its command issues. Fill beats go first on their
+bank, so ``o_rbeat_ready`` is low for at most one cycle at a time. The
+response buffer keeps one record per response, and forwarded responses take
+its write port ahead of command results, which wait in a four-entry staging
+queue.
+
+8.6 Trackers
+------------
+
+A tracker holds an entry while it is active and installed it, or while it
+serves a Clean-Invalidate hit. After ``DEC_REPLAY_PRIMARY`` the lock moves to
+the new entry, and no new replay is issued until the squashed ones have
+returned. A partial-write primary replays its own slot first, from the head of
+its chain. Waiters replay with ``err`` whenever the primary was answered
+MEM_ERR, and an installed entry is released before they replay. An uncached
+write takes a WBB entry only in a cycle without an install-engine allocation.

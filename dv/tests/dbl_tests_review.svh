@@ -182,6 +182,9 @@ task issue_expected(ref_req r);
 endtask
 
 function void start_batch();
+  // A request that waits behind an older miss of its address counts as a miss,
+  // and the serialized model cannot tell which requests of a batch waited.
+  model.hitmiss_known = 0;
   serial_mode = 1;
   review_batch.delete();
   mem.clear_logs();
@@ -189,9 +192,6 @@ endfunction
 
 // Requests accepted with the given number of idle cycles between them
 task issue_spaced(ref_req q[$], int spacing);
-  // A request that waits behind an older miss of its address counts as a miss,
-  // and the serialized model cannot tell which ones waited.
-  model.hitmiss_known = 0;
   start_batch();
   foreach (q[i]) begin
     if (i > 0 && spacing > 0) begin
