@@ -4,6 +4,7 @@
 # ==============================================================================
 
 include tools/tools.mk
+include formal/formal.mk
 
 SHELL        := /bin/bash
 TOP          := dbl_top
@@ -256,7 +257,7 @@ pnr: synth-layout
 # Checks not built yet
 # ------------------------------------------------------------------------------
 
-formal coverage:
+coverage:
 	@echo "$@: FAIL, not built yet"; exit 1
 
 mutants:

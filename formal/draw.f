@@ -1,0 +1,4 @@
+rtl/dbl_pkg.sv
+rtl/lib/dbl_perm.sv
+rtl/dbl_repl_draw.sv
+formal/dbl_draw_formal_top.sv

@@ -1,0 +1,21 @@
++define+DBL_CFG_FORMAL
+rtl/dbl_pkg.sv
+formal/dbl_formal_pkg.sv
+formal/lib/dbl_ram_sp.sv
+formal/lib/dbl_ram_2p.sv
+rtl/lib/dbl_fifo.sv
+formal/lib/dbl_perm.sv
+rtl/dbl_ingress.sv
+rtl/dbl_idx.sv
+rtl/dbl_tag.sv
+rtl/dbl_repl_draw.sv
+rtl/dbl_repl.sv
+rtl/dbl_mshr_chain.sv
+rtl/dbl_mshr_trk.sv
+rtl/dbl_mshr_wbb.sv
+rtl/dbl_mshr.sv
+rtl/dbl_data_rsp.sv
+rtl/dbl_data.sv
+rtl/dbl_csr.sv
+rtl/dbl_top.sv
+formal/dbl_formal_top.sv
