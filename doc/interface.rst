@@ -600,6 +600,17 @@ until its last beat leaves the port. The slice holds ``2 * TRACKERS + 32``
 beats of room. A request waits in its queue while its room is not available,
 so a slow response port stalls admission but never a request in flight.
 
+8.4 Region reassignment
+-----------------------
+
+The region walker is not built in this release. When it is, removing a region
+from a partition's bitmap stops new victim draws in that region at once and
+pauses admission of new requests of that partition until no tracker holds an
+entry of the region. The walker then cleans and invalidates every valid entry
+of the region, and admission resumes. A tenant that keeps one line of the
+region busy therefore cannot delay the walk for longer than its outstanding
+requests take to drain.
+
 9. Errors
 =========
 
