@@ -58,15 +58,26 @@ foreach name $defines {
 read_rtl {*}$read_args {*}$sources
 set_reset_inputs i_rst_n
 set_design_rules -same_polarity
+
+# Every module keeps its place in the hierarchy for the per-unit figures, while
+# logic is still optimised across the borders. The netlist is written flat.
+set_keep_hierarchy -all -across
 link_design $top
 read_sdc [env_value SYN_SDC]
+
+# Wide nets get their buffer trees here, also those that end in logic. Without
+# them the reports time single gates that drive whole macro columns or dozens
+# of gates, and miss the clock by far on paths that layout would buffer. The
+# limit is set here, not in the SDC, so layout repair keeps its own.
+set_layout_estimate -figures {pin_trees 4}
+set_max_fanout 12 [current_design]
 
 # ------------------------------------------------------------------------------
 # Build
 # ------------------------------------------------------------------------------
 
 synthesize
-write_netlist $out_dir/$top.v
+write_netlist -flat -paths $out_dir/$top.v
 
 # ------------------------------------------------------------------------------
 # Reports
@@ -78,18 +89,102 @@ proc section {name} {
   puts "#### report $name"
 }
 
+proc unit_cells {unit} {
+  return [get_cells -quiet -hierarchical $unit/*]
+}
+
+# Worst setup slack over the data pins of the registers and macros of a unit
+proc unit_worst {cells} {
+  set worst 1e30
+  set worst_pin ""
+  foreach cell $cells {
+    set ref [get_property $cell ref_name]
+    if {![get_property $cell is_macro] && ![string match DFF* $ref]} {
+      continue
+    }
+    foreach pin [get_pins -quiet -of_objects $cell -filter {direction == input}] {
+      set slack [get_property $pin slack_max]
+      if {$slack < $worst} {
+        set worst $slack
+        set worst_pin [get_full_name $pin]
+      }
+    }
+  }
+  return [list $worst $worst_pin]
+}
+
+proc macro_mix {cells} {
+  set counts [dict create]
+  foreach cell $cells {
+    if {[get_property $cell is_macro]} {
+      dict incr counts [get_property $cell ref_name]
+    }
+  }
+  set mix {}
+  foreach name [lsort [dict keys $counts]] {
+    lappend mix "[dict get $counts $name] $name"
+  }
+  return [join $mix ", "]
+}
+
+set all_cells [get_cells *]
+set macros    [get_cells -filter {is_macro == true} *]
+
 section summary
 puts "top              $top"
-puts "cells            [llength [get_cells *]]"
-puts "macros           [llength [get_cells -filter {is_macro == true} *]]"
+puts "cells            [llength $all_cells]"
+puts "macros           [llength $macros]"
 puts "worst slack      [worst_slack -max]"
 puts "total negative   [total_negative_slack -max]"
+puts ""
+puts [format "%-10s  %8s  %10s  %s" unit cells slack "worst end"]
+set unit_total 0
+foreach unit [env_value SYN_UNITS] {
+  set cells [unit_cells $unit]
+  incr unit_total [llength $cells]
+  lassign [unit_worst $cells] worst worst_pin
+  puts [format "%-10s  %8d  %10.1f  %s" $unit [llength $cells] $worst $worst_pin]
+}
+puts [format "%-10s  %8d" top [expr {[llength $all_cells] - $unit_total}]]
+
+section units
+foreach unit [env_value SYN_UNITS] {
+  set cells [unit_cells $unit]
+  set registers 0
+  set buffers   0
+  foreach cell $cells {
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      incr registers
+    } elseif {[get_property $cell is_buffer]} {
+      incr buffers
+    }
+  }
+  puts "unit             $unit"
+  puts "cells            [llength $cells]"
+  puts "registers        $registers"
+  puts "buffers          $buffers"
+  puts "macros           [macro_mix $cells]"
+  puts ""
+}
+puts "slice macros     [macro_mix $all_cells]"
 
 section cells
 report_cell_usage
 
 section memories
 report_memories
+
+section estimate
+report_estimate -path_count 4
+
+# Stage registers of the index functions
+section index_stages
+foreach stage {stage1_r stage2_r} {
+  set ends [get_cells -quiet -hierarchical u_idx/*/$stage*]
+  if {[llength $ends] > 0} {
+    report_checks -to $ends -path_count 4 -format end
+  }
+}
 
 section timing
 report_wns -max
@@ -99,11 +194,18 @@ report_checks
 
 foreach unit [env_value SYN_UNITS] {
   section timing_$unit
-  set ends [get_cells -quiet $unit.*]
+  set ends [unit_cells $unit]
   if {[llength $ends] == 0} {
     puts "no cells under $unit"
     continue
   }
   report_checks -to $ends -path_count 10 -format end
   report_checks -to $ends
+
+  section inside_$unit
+  report_checks -from $ends -to $ends -path_count 10 -format end
+  report_checks -from $ends -to $ends
+
+  section inputs_$unit
+  report_checks -from [all_inputs -no_clocks] -to $ends -path_count 10 -format end
 }
