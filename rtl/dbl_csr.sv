@@ -177,13 +177,15 @@ module dbl_csr
   // Write checks
   // ---------------------------------------------------------------------------
 
-  bitmap_t             other_bitmaps;
-  logic    [SUM_W-1:0] new_min;
-  logic    [SUM_W-1:0] new_max;
-  logic    [SUM_W-1:0] sum_with_new;
-  logic    [SUM_W-1:0] new_ways;
-  logic                mode_ok;
-  logic                part_ok;
+  bitmap_t                             other_bitmaps;
+  logic    [     SUM_W-1:0]            new_min;
+  logic    [     SUM_W-1:0]            new_max;
+  logic    [     SUM_W-1:0]            sum_with_new;
+  logic    [     SUM_W-1:0]            new_ways;
+  logic    [PARTITIONS-1:0][SUM_W-1:0] min_others;
+  logic    [PARTITIONS-1:0][SUM_W-1:0] min_room;
+  logic                                mode_ok;
+  logic                                part_ok;
 
   always_comb begin
     other_bitmaps = '0;
@@ -192,10 +194,21 @@ module dbl_csr
     end
   end
 
-  assign new_min      = SUM_W'(i_apb_pwdata[5:0]);
-  assign new_max      = SUM_W'(i_apb_pwdata[5:0]);
-  assign new_ways     = SUM_W'(i_apb_pwdata[3:0]);
-  assign sum_with_new = min_sum_r - SUM_W'(part_min_r[part_sel]) + new_min;
+  assign new_min  = SUM_W'(i_apb_pwdata[5:0]);
+  assign new_max  = SUM_W'(i_apb_pwdata[5:0]);
+  assign new_ways = SUM_W'(i_apb_pwdata[3:0]);
+
+  // Per-partition sums come from registers alone, so the address only selects
+  // them and the written value meets one compare. min_sum_r is the sum of all
+  // minimums and stays at or below TRACKERS - 1, so neither term wraps.
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      min_others[p] = min_sum_r - SUM_W'(part_min_r[p]);
+      min_room[p]   = SUM_W'(TRACKERS - 1) - min_others[p];
+    end
+  end
+
+  assign sum_with_new = min_others[part_sel] + new_min;
 
   assign mode_ok      = (new_ways >= SUM_W'(USABLE_MIN)) && (new_ways <= SUM_W'(WAYS));
 
@@ -204,7 +217,7 @@ module dbl_csr
       PART_REG_REGIONS: part_ok = (i_apb_pwdata[REGIONS-1:0] & other_bitmaps) == '0;
       PART_REG_WEIGHT: part_ok = i_apb_pwdata[3:0] != 4'd0;
       PART_REG_MIN:
-      part_ok = (new_min <= SUM_W'(part_max_r[part_sel])) && (sum_with_new <= SUM_W'(TRACKERS - 1));
+      part_ok = (new_min <= SUM_W'(part_max_r[part_sel])) && (new_min <= min_room[part_sel]);
       PART_REG_MAX:
       part_ok = (new_max != '0) && (new_max <= SUM_W'(TRACKERS)) &&
                 (new_max >= SUM_W'(part_min_r[part_sel]));

@@ -108,33 +108,44 @@ module dbl_idx
   // Pipeline control
   // ---------------------------------------------------------------------------
 
-  logic s1_valid_r;
-  logic s1_valid_nxt;
-  logic s2_valid_r;
-  logic s2_valid_nxt;
-  logic advance;
-  req_t s1_req_r;
-  req_t s2_req_r;
+  logic                 s1_valid_r;
+  logic                 s1_valid_nxt;
+  logic                 s2_valid_r;
+  logic                 s2_valid_nxt;
+  logic                 skid_valid_r;
+  logic                 skid_valid_nxt;
+  logic                 advance;
+  req_t                 s1_req_r;
+  req_t                 s2_req_r;
+  req_t                 skid_req_r;
+  set_t [SKEWS-1:0]     s2_set;
+  set_t [SKEWS-1:0]     skid_set_r;
 
-  // Both stages move together whenever the output register is free.
-  assign advance = !s2_valid_r || i_ready;
+  // The tag stage decides its ready late in the cycle, so it only loads the
+  // skid flag. The stages move whenever the skid register is empty, and a
+  // stalled output is parked there.
+  assign advance = !skid_valid_r;
 
   always_comb begin
-    s1_valid_nxt = s1_valid_r;
-    s2_valid_nxt = s2_valid_r;
+    s1_valid_nxt   = s1_valid_r;
+    s2_valid_nxt   = s2_valid_r;
+    skid_valid_nxt = skid_valid_r && !i_ready;
     if (advance) begin
-      s1_valid_nxt = i_valid;
-      s2_valid_nxt = s1_valid_r;
+      s1_valid_nxt   = i_valid;
+      s2_valid_nxt   = s1_valid_r;
+      skid_valid_nxt = s2_valid_r && !i_ready;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-      s2_valid_r <= 1'b0;
+      s1_valid_r   <= 1'b0;
+      s2_valid_r   <= 1'b0;
+      skid_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= s1_valid_nxt;
-      s2_valid_r <= s2_valid_nxt;
+      s1_valid_r   <= s1_valid_nxt;
+      s2_valid_r   <= s2_valid_nxt;
+      skid_valid_r <= skid_valid_nxt;
     end
   end
 
@@ -145,11 +156,16 @@ module dbl_idx
     if (advance && s1_valid_r) begin
       s2_req_r <= s1_req_r;
     end
+    if (advance) begin
+      skid_req_r <= s2_req_r;
+      skid_set_r <= s2_set;
+    end
   end
 
   assign o_ready = advance;
-  assign o_valid = s2_valid_r;
-  assign o_req   = s2_req_r;
+  assign o_valid = skid_valid_r || s2_valid_r;
+  assign o_req   = skid_valid_r ? skid_req_r : s2_req_r;
+  assign o_set   = skid_valid_r ? skid_set_r : s2_set;
 
   // ---------------------------------------------------------------------------
   // Index functions
@@ -171,7 +187,7 @@ module dbl_idx
       .o_data (index)
     );
 
-    assign o_set[s] = index[SET_W-1:0];
+    assign s2_set[s] = index[SET_W-1:0];
   end
 
   // ---------------------------------------------------------------------------
@@ -194,8 +210,15 @@ module dbl_idx
 
   a_swap_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    key_swap |-> !s1_valid_r && !s2_valid_r && !i_valid)
+    key_swap |-> !s1_valid_r && !s2_valid_r && !skid_valid_r && !i_valid)
   else $error("dbl_idx: key swap with a request in flight");
+
+  a_skid_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !skid_valid_r && s2_valid_r && !i_ready |=> skid_valid_r && (skid_req_r == $past(
+      s2_req_r
+  )))
+  else $error("dbl_idx: stalled output not parked in the skid register");
 
   a_key_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

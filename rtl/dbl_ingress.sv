@@ -356,16 +356,34 @@ module dbl_ingress
 
   part_vec_t grant_onehot;
   part_t     grant_part;
-  slot_t     enq_tail;
-  logic      enq_link;
+  part_vec_t enq_onehot;
+  part_vec_t link_ok;
+  part_vec_t grant_last;
+  slot_vec_t link_at;
 
-  assign enq_tail = queue_tail_r[req_part];
-  assign enq_link = last && queue_valid_r[req_part] &&
-                    !(grant_new && (grant_part == req_part) &&
-                      (queue_head_r[req_part] == enq_tail));
+  // The partition of a new request arrives late, so the last beat is linked
+  // behind the tail of every queue that stays live. Only the tail of the
+  // request's own queue keeps the link, because a tail's link is never read
+  // before the next enqueue on that queue writes it again.
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      enq_onehot[p] = last && (req_part == part_t'(p));
+      grant_last[p] = grant_new && grant_onehot[p] && (queue_head_r[p] == queue_tail_r[p]);
+      link_ok[p]    = queue_valid_r[p] && !grant_last[p];
+    end
+
+    for (int s = 0; s < POOL_SLOTS; s++) begin
+      link_at[s] = 1'b0;
+      for (int p = 0; p < PARTITIONS; p++) begin
+        if (queue_tail_r[p] == slot_t'(s)) link_at[s] |= last && link_ok[p];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (enq_link) slot_next_r[enq_tail] <= beat_slot;
+    for (int s = 0; s < POOL_SLOTS; s++) begin
+      if (link_at[s]) slot_next_r[s] <= beat_slot;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -377,16 +395,16 @@ module dbl_ingress
       end
     end else begin
       for (int p = 0; p < PARTITIONS; p++) begin
-        if (grant_new && (grant_part == part_t'(p))) begin
+        if (grant_new && grant_onehot[p]) begin
           if (queue_head_r[p] == queue_tail_r[p]) begin
             queue_valid_r[p] <= 1'b0;
           end else begin
             queue_head_r[p] <= slot_next_r[queue_head_r[p]];
           end
         end
-        if (last && (req_part == part_t'(p))) begin
+        if (enq_onehot[p]) begin
           queue_tail_r[p] <= beat_slot;
-          if (!enq_link) begin
+          if (!link_ok[p]) begin
             queue_head_r[p]  <= beat_slot;
             queue_valid_r[p] <= 1'b1;
           end
@@ -626,7 +644,9 @@ module dbl_ingress
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign o_req_ready    = req_ready_r;
+  // The ready register holds its start value until the first reset edge, so
+  // the port is also gated with the reset input.
+  assign o_req_ready    = req_ready_r && i_rst_n;
   assign o_replay_ready = run_r && !skid_valid_r;
   assign o_adm_valid    = out_valid_r;
   assign o_adm_req      = out_req_r;

@@ -195,9 +195,40 @@ module dbl_mshr
   logic                    ar_valid;
   trk_t                    ar_trk;
   addr_t                   ar_addr;
-  logic                    r_err;
 
-  assign r_err = (i_axi_rresp != AXI_RESP_OKAY);
+  // ---------------------------------------------------------------------------
+  // Read data register
+  // ---------------------------------------------------------------------------
+
+  // Read beats are registered at the port, so the tracker lookup and the fill
+  // address start from a register. A fill reaches the data store one cycle
+  // after its beat is accepted.
+  logic                    r_valid_r;
+  trk_t                    r_trk_r;
+  logic [AXI_DATA_W-1:0]   r_data_r;
+  logic                    r_err_r;
+  logic                    r_last_r;
+  logic                    r_load;
+
+  assign o_axi_rready = (!r_valid_r || i_rbeat_ready) && i_rst_n;
+  assign r_load       = i_axi_rvalid && o_axi_rready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else if (o_axi_rready) begin
+      r_valid_r <= i_axi_rvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_load) begin
+      r_trk_r  <= trk_t'(i_axi_rid);
+      r_data_r <= i_axi_rdata;
+      r_err_r  <= (i_axi_rresp != AXI_RESP_OKAY);
+      r_last_r <= i_axi_rlast;
+    end
+  end
 
   dbl_mshr_trk u_trk (
       .i_clk            (i_clk),
@@ -253,10 +284,10 @@ module dbl_mshr
       .i_ar_ready       (i_axi_arready),
       .o_ar_trk         (ar_trk),
       .o_ar_addr        (ar_addr),
-      .i_r_valid        (i_axi_rvalid),
-      .i_r_trk          (trk_t'(i_axi_rid)),
-      .i_r_err          (r_err),
-      .i_r_data         (i_axi_rdata),
+      .i_r_valid        (r_valid_r),
+      .i_r_trk          (r_trk_r),
+      .i_r_err          (r_err_r),
+      .i_r_data         (r_data_r),
       .o_rbeat_valid    (o_rbeat_valid),
       .i_rbeat_ready    (i_rbeat_ready),
       .o_rbeat          (o_rbeat),
@@ -274,9 +305,6 @@ module dbl_mshr
   assign o_axi_arsize  = AXI_SIZE_BEAT;
   assign o_axi_arburst = AXI_BURST_INCR;
 
-  // The data store ready comes from state that is not cleared by reset, so it
-  // is gated with the reset input to keep the port low during reset.
-  assign o_axi_rready = i_rbeat_ready && i_rst_n;
 
   // ---------------------------------------------------------------------------
   // Events
@@ -315,8 +343,17 @@ module dbl_mshr
 
   a_rlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axi_rvalid && o_axi_rready |-> (i_axi_rlast == o_rbeat.beat))
+    r_valid_r && i_rbeat_ready |-> (r_last_r == o_rbeat.beat))
   else $error("dbl_mshr: read burst length differs from a line");
+
+  a_r_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_valid_r && !i_rbeat_ready |=> r_valid_r && $stable(
+      r_trk_r
+  ) && $stable(
+      r_data_r
+  ))
+  else $error("dbl_mshr: held read beat changed");
 
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

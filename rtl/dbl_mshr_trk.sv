@@ -451,22 +451,39 @@ module dbl_mshr_trk
   // ---------------------------------------------------------------------------
 
   logic  [TRACKERS-1:0]    retire_ok;
+  logic  [TRACKERS-1:0]    retire_second;
+  trk_t                    retire_first_trk;
+  trk_t                    retire_second_trk;
+  logic                    retire_first_hit;
   logic                    retire_any;
   trk_t                    retire_trk;
+  logic                    free_first_r;
+  logic                    free_second_r;
+  logic                    free_hit_r;
+  part_t                   free_first_part_r;
+  part_t                   free_second_part_r;
   logic  [TRACKERS-1:0]    replaying;
   logic  [TRACKERS-1:0]    replay_start;
   logic  [TRACKERS-1:0]    push_front;
   slot_t                   push_front_slot;
   logic  [TRACKERS-1:0]    chain_busy;
 
+  // The search of this cycle arrives late, so the two lowest candidates are
+  // picked without it. At most one tracker matches a search, so dropping the
+  // matched one leaves the lowest of the rest among these two.
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
       replaying[t] = active_r[t] && (phase_r[t] == P_REPLAY);
-      retire_ok[t] = replaying[t] && !chain_busy[t] && !dec_hit[t]
-                  && !search_match[t] && !match_r[t];
+      retire_ok[t] = replaying[t] && !chain_busy[t] && !dec_hit[t] && !match_r[t];
     end
-    retire_any = |retire_ok;
-    retire_trk = first_trk(retire_ok);
+    retire_first_trk                = first_trk(retire_ok);
+    retire_second                   = retire_ok;
+    retire_second[retire_first_trk] = 1'b0;
+    retire_second_trk               = first_trk(retire_second);
+
+    retire_first_hit = search_match[retire_first_trk];
+    retire_any       = retire_first_hit ? |retire_second : |retire_ok;
+    retire_trk       = retire_first_hit ? retire_second_trk : retire_first_trk;
   end
 
   always_comb begin
@@ -768,7 +785,9 @@ module dbl_mshr_trk
       cmd_last_r       <= '0;
       rel_valid_r      <= 1'b0;
       rel_busy_r       <= 1'b0;
-      o_trk_free_valid <= 1'b0;
+      free_first_r     <= 1'b0;
+      free_second_r    <= 1'b0;
+      free_hit_r       <= 1'b0;
       o_rd_err         <= 1'b0;
     end else begin
       search_r <= search_nxt;
@@ -799,7 +818,9 @@ module dbl_mshr_trk
         end
       end
 
-      o_trk_free_valid <= retire_any;
+      free_first_r     <= |retire_ok;
+      free_second_r    <= |retire_second;
+      free_hit_r       <= retire_first_hit;
       o_rd_err         <= r_take && beat_r[i_r_trk] && r_err_any;
     end
   end
@@ -817,10 +838,14 @@ module dbl_mshr_trk
       rel_trk_r  <= rel_pick;
       rel_fptr_r <= fptr_r[rel_pick];
     end
-    if (retire_any) begin
-      o_trk_free_part <= part_r[retire_trk];
-    end
+    free_first_part_r  <= part_r[retire_first_trk];
+    free_second_part_r <= part_r[retire_second_trk];
   end
+
+  // The late search hit picks between the two registered candidates after
+  // the register, so the pulse and its partition stay in the same cycle.
+  assign o_trk_free_valid = free_hit_r ? free_second_r : free_first_r;
+  assign o_trk_free_part  = free_hit_r ? free_second_part_r : free_first_part_r;
 
   assign o_ar_valid   = ar_valid_r;
   assign o_ar_trk     = ar_trk_r;
