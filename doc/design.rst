@@ -81,8 +81,9 @@ slot is admitted.
 ===============
 
 ``dbl_idx`` instantiates ``dbl_perm`` twice (skew 0 and skew 1 keys, tweak =
-domain). The request record moves with the two stages, and the stages stall
-together when ``i_ready`` is low. ``o_set[s]`` is the low ``SET_W`` bits of
+domain). The request record moves with the two stages. A skid register behind
+the second stage takes one request when ``i_ready`` is low, so the stages stall
+only while it is full and never wait on the tag stage's late ready. ``o_set[s]`` is the low ``SET_W`` bits of
 skew ``s``'s output. The generator key is exported with a one-cycle
 ``o_gen_reseed`` pulse whenever it changes.
 
@@ -316,8 +317,7 @@ arbitration path, and no new request is granted while a replay is offered.
 8.2 Index stages
 ----------------
 
-Both stages move together when the output is empty or taken, so ``o_ready``
-follows ``i_ready`` combinationally. A commit with no active key set copies the
+Both stages move together while the skid register is empty. A commit with no active key set copies the
 shadow set as it stood before that cycle, and ``o_gen_reseed`` pulses in the
 first cycle that ``o_gen_key`` shows the new key.
 
