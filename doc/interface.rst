@@ -457,8 +457,10 @@ The slice holds an active and a shadow key set. Each set has three 64-bit keys
 shadow set is empty. Software writes the six shadow words and then writes
 ``KEY_COMMIT``. When no key set is active, the commit makes the shadow set
 active and clears the generator counter, and ``o_req_ready`` can rise within
-four cycles of the commit's access phase. Otherwise the committed set
-waits for a key refresh, which is not built in this release.
+four cycles of the commit's access phase, and ``STATUS.SHADOW_COMMITTED``
+stays clear. Otherwise the commit sets ``STATUS.SHADOW_COMMITTED`` and the
+committed set waits for a key refresh, which is not built in this release. A
+write to a shadow key word clears ``STATUS.SHADOW_COMMITTED``.
 
 The slice accepts no request before the RAM clear has ended and a key set is
 active, so it never serves a request under the reset keys.

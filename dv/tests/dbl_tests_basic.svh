@@ -433,6 +433,16 @@ task test_registers();
 
   bring_up();
   apb_expect(REG_ID, ID_VALUE);
+
+  // First commit makes the keys active and leaves nothing committed; a later
+  // commit waits for a refresh until a shadow write withdraws it
+  apb_expect(REG_STATUS, 32'h3, 32'h7);
+  apb_write(REG_KEY_COMMIT, 32'h1);
+  repeat (4) @(posedge vif.clk);
+  apb_expect(REG_STATUS, 32'h7, 32'h7);
+  apb_write(REG_KEY_SKEW0_LO, 32'h0);
+  repeat (4) @(posedge vif.clk);
+  apb_expect(REG_STATUS, 32'h3, 32'h7);
   cfg = {8'(TRACKERS), 3'd0, 5'($clog2(ENTRIES)), 4'd0, 4'(WAYS), 3'd0, 5'($clog2(SETS))};
   apb_expect(REG_CONFIG, cfg);
   apb_expect(REG_MODE, 32'(WAYS), 32'h1FF);
