@@ -35,14 +35,14 @@ lookup works on the port inputs. The table below gives each unit's share of
 the unloaded latency, from the cycle its input transfers to the cycle its
 output is valid.
 
-==============  ==============================  =======
-Unit            From, to                        Cycles
-==============  ==============================  =======
-``dbl_ingress`` request beat to ``o_adm_valid``   2
-``dbl_idx``     ``i_valid`` to ``o_valid``        2
-``dbl_tag``     ``i_valid`` to ``o_dcmd_valid``   2
-``dbl_data``    ``i_dec_valid`` to ``o_rsp_valid`` 3
-==============  ==============================  =======
+===============  =======================================  ======
+Unit             From, to                                 Cycles
+===============  =======================================  ======
+``dbl_ingress``  request beat to ``o_adm_valid``          2
+``dbl_idx``      ``i_valid`` to ``o_valid``               2
+``dbl_tag``      ``i_valid`` to ``o_dcmd_valid``          2
+``dbl_data``     ``i_dec_valid`` to ``o_rsp_valid``       3
+===============  =======================================  ======
 
 The decision outputs of ``dbl_tag`` (``o_dec``, ``o_rcmd``, ``o_dcmd``,
 ``o_credit``) are registers. The data store reads its RAM in the cycle a

@@ -1,6 +1,6 @@
-==============================
+===============================
 Dibbler-LLC Slice Design Review
-==============================
+===============================
 
 1. Findings
 ===========

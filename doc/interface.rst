@@ -25,19 +25,19 @@ Three geometries are built from the same RTL. The file list of a build sets
 the define that selects one of them in ``dbl_pkg``. The table below gives
 their figures.
 
-=====================  ===========  ===========  ===========
-Figure                 Full size    Layout size  Formal size
-=====================  ===========  ===========  ===========
+=====================  ===========  ==============  ==============
+Figure                 Full size    Layout size     Formal size
+=====================  ===========  ==============  ==============
 Define                 (none)       DBL_CFG_LAYOUT  DBL_CFG_FORMAL
-Capacity               2 MB         128 KB       1 KB
-Data entries (64 B)    32,768       2,048        16
-Entries per region     2,048        128          1
-Sets per skew          2,048        128          4
-Ways per skew          12           12           3
-Trackers               32           32           4
-Write-back entries     16           16           2
-Request pool slots     64           64           8
-=====================  ===========  ===========  ===========
+Capacity               2 MB         128 KB          1 KB
+Data entries (64 B)    32,768       2,048           16
+Entries per region     2,048        128             1
+Sets per skew          2,048        128             4
+Ways per skew          12           12              3
+Trackers               32           32              4
+Write-back entries     16           16              2
+Request pool slots     64           64              8
+=====================  ===========  ==============  ==============
 
 In the rest of this document ``SETS``, ``WAYS``, ``ENTRIES``, ``TRACKERS``,
 ``WBB_ENTRIES`` and ``POOL_SLOTS`` stand for the figures of the build.
@@ -195,14 +195,14 @@ than ``4'b1111`` returns PSLVERR and changes nothing.
 A request names a line address and a domain. The table below gives the
 opcodes, the beats each one takes and the beats of its response.
 
-======  ==============  =============  ==============  ==============================
-Code    Name            Request beats  Response beats  Action
-======  ==============  =============  ==============  ==============================
-0       Read            1              2               Returns the domain's copy of the line
-1       Write           2              1               Writes the enabled bytes
-2       Clean-Invalidate 1             1               Writes back and removes the domain's copy
-3       Stash           2              1               Installs the enabled bytes for the domain
-======  ==============  =============  ==============  ==============================
+====  ================  =============  ==============  ========================================
+Code  Name              Request beats  Response beats  Action
+====  ================  =============  ==============  ========================================
+0     Read              1              2               Returns the domain's copy of the line
+1     Write             2              1               Writes the enabled bytes
+2     Clean-Invalidate  1              1               Writes back and removes the domain's copy
+3     Stash             2              1               Installs the enabled bytes for the domain
+====  ================  =============  ==============  ========================================
 
 A request whose beat count differs from the table is malformed. Its beats are
 taken up to and including the beat with ``i_req_last``, only the first two are
