@@ -526,32 +526,32 @@ those of a waiter that misses on replay.
 
 The table below gives the fields of the registers that have more than one.
 
-===================  =======  =========================  =======  =============================================
-Register             Bits     Field                      Reset    Description
-===================  =======  =========================  =======  =============================================
-CONFIG               4:0      SETS_LOG2                  build    Base-2 logarithm of sets per skew
-CONFIG               11:8     WAYS                       build    Ways per skew
-CONFIG               20:16    ENTRIES_LOG2               build    Base-2 logarithm of data entries
-CONFIG               31:24    TRACKERS                   build    Trackers
-MODE                 3:0      USABLE_WAYS                WAYS     Legal from min(8, WAYS) to WAYS
-MODE                 5:4      RELOC_ATTEMPTS             0        0 disables relocation, up to 3
-MODE                 8        TIE_SKEW1                  0        1 breaks ties to skew 1, 0 at random
-STATUS               0        CLEAR_DONE                 0        RAM clear has ended
-STATUS               1        KEYS_VALID                 0        A key set is active
-STATUS               2        SHADOW_COMMITTED           0        A committed set waits for a refresh
-STATUS               3        REFRESH_BUSY               0        Key refresh running
-STATUS               4        WALK_BUSY                  0        Region walker running
-COMMAND              0        REFRESH                    0        Starts a key refresh
-IRQ_STATUS/ENABLE    0        MEM_READ_ERR               0        A memory read returned an error
-IRQ_STATUS/ENABLE    1        MEM_WRITE_ERR              0        A memory write returned an error
-IRQ_STATUS/ENABLE    2        MALFORMED                  0        A malformed request was received
-IRQ_STATUS/ENABLE    3        KEY_REQUEST                0        A refresh waits for a committed key set
-PART_REGIONS[p]      15:0     REGIONS                    note 1   Regions owned by partition p
-PART_WEIGHT[p]       3:0      WEIGHT                     1        Grants per round, 1 to 15
-PART_MIN[p]          5:0      MIN                        0        Trackers reserved for partition p
-PART_MAX[p]          5:0      MAX                        TRACKERS Trackers partition p may hold, 1 to TRACKERS
-DOMAIN_PART[d]       3:0      PARTITION                  0        Partition of domain d
-===================  =======  =========================  =======  =============================================
+=================  =====  ================  ========  ============================================
+Register           Bits   Field             Reset     Description
+=================  =====  ================  ========  ============================================
+CONFIG             4:0    SETS_LOG2         build     Base-2 logarithm of sets per skew
+CONFIG             11:8   WAYS              build     Ways per skew
+CONFIG             20:16  ENTRIES_LOG2      build     Base-2 logarithm of data entries
+CONFIG             31:24  TRACKERS          build     Trackers
+MODE               3:0    USABLE_WAYS       WAYS      Legal from min(8, WAYS) to WAYS
+MODE               5:4    RELOC_ATTEMPTS    0         0 disables relocation, up to 3
+MODE               8      TIE_SKEW1         0         1 breaks ties to skew 1, 0 at random
+STATUS             0      CLEAR_DONE        0         RAM clear has ended
+STATUS             1      KEYS_VALID        0         A key set is active
+STATUS             2      SHADOW_COMMITTED  0         A committed set waits for a refresh
+STATUS             3      REFRESH_BUSY      0         Key refresh running
+STATUS             4      WALK_BUSY         0         Region walker running
+COMMAND            0      REFRESH           0         Starts a key refresh
+IRQ_STATUS/ENABLE  0      MEM_READ_ERR      0         A memory read returned an error
+IRQ_STATUS/ENABLE  1      MEM_WRITE_ERR     0         A memory write returned an error
+IRQ_STATUS/ENABLE  2      MALFORMED         0         A malformed request was received
+IRQ_STATUS/ENABLE  3      KEY_REQUEST       0         A refresh waits for a committed key set
+PART_REGIONS[p]    15:0   REGIONS           note 1    Regions owned by partition p
+PART_WEIGHT[p]     3:0    WEIGHT            1         Grants per round, 1 to 15
+PART_MIN[p]        5:0    MIN               0         Trackers reserved for partition p
+PART_MAX[p]        5:0    MAX               TRACKERS  Trackers partition p may hold, 1 to TRACKERS
+DOMAIN_PART[d]     3:0    PARTITION         0         Partition of domain d
+=================  =====  ================  ========  ============================================
 
 Note 1: partition 0 resets to all 16 regions and the others to none.
 
