@@ -618,15 +618,25 @@ requests take to drain.
 
 The table below gives the outcome of each error.
 
-==================================  ==========================================================
-Event                               Outcome
-==================================  ==========================================================
-Error response on a memory read     The line is not installed. The request and every request waiting behind it on the address are answered MEM_ERR in order. MEM_READ_ERR is raised.
-Error response on a write-back      Counted and MEM_WRITE_ERR raised, address captured. Every request waiting for that write is answered MEM_ERR.
-Error response on an uncached write The request is answered MEM_ERR. MEM_WRITE_ERR is raised.
-Malformed request                   Answered REQ_ERR, MALFORMED raised.
-Illegal APB access                  PSLVERR, no state change.
-==================================  ==========================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Outcome
+   * - Error response on a memory read
+     - The line is not installed. The request and every request waiting
+       behind it on the address are answered MEM_ERR in order. MEM_READ_ERR
+       is raised.
+   * - Error response on a write-back
+     - Counted, MEM_WRITE_ERR raised and the address captured. Every request
+       waiting for that write is answered MEM_ERR.
+   * - Error response on an uncached write
+     - The request is answered MEM_ERR. MEM_WRITE_ERR is raised.
+   * - Malformed request
+     - Answered REQ_ERR, MALFORMED raised.
+   * - Illegal APB access
+     - PSLVERR, no state change.
 
 10. Latency and Throughput
 ==========================
