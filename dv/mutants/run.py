@@ -83,17 +83,18 @@ def builds(folder, file):
 # Tests
 # ------------------------------------------------------------------------------
 
-def run_test(folder, test):
+def run_test(folder, test, sim):
     """Return (passed, note) of one test in the tree at folder."""
     kind, _, name = test.partition(":")
     log = folder / "build" / "mutant.test.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     if kind == "unit" and name:
-        target = f"build/test/unit/{name}/verilator.result"
+        target = f"build/test/unit/{name}/{sim}.result"
         command = ["make", "-s", target]
     elif kind == "top" and name:
         target = None
-        command = ["python3", "dv/run_tests.py", "--sim", "verilator", "--only", name]
+        command = ["python3", "dv/run_tests.py", "--sim", sim, "--only", name,
+                   "--build-dir", "build/top"]
     else:
         return None, f"test '{test}' is not unit:NAME or top:NAME"
 
@@ -101,7 +102,8 @@ def run_test(folder, test):
         result = subprocess.run(command, cwd=folder, capture_output=True, text=True,
                                 timeout=TEST_TIMEOUT)
     except subprocess.TimeoutExpired:
-        return False, f"time-out after {TEST_TIMEOUT} s"
+        # A wall-clock time-out is no kill: only the testbench watchdog is
+        return None, f"time-out after {TEST_TIMEOUT} s"
     log.write_text(result.stdout + result.stderr)
 
     if target is None:
@@ -126,6 +128,8 @@ def main():
     parser.add_argument("--id", type=int, action="append")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
     parser.add_argument("--build", type=pathlib.Path, default=pathlib.Path("build/mutants"))
+    parser.add_argument("--sim", choices=["verilator", "other"], default="other",
+                        help="simulator of the tests (default: the team simulator)")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -142,14 +146,15 @@ def main():
 
     # Each test must pass without a fault
     for test in sorted({row["test"] for row in selected}):
-        folder = args.build / ("baseline_" + test.replace(":", "_"))
+        folder = args.build / ("baseline_" + (args.unit or "rows") + "_" + test.replace(":", "_"))
         make_copy(root, folder)
-        passed, note = run_test(folder, test)
+        passed, note = run_test(folder, test, args.sim)
         if not passed:
             sys.exit(f"run.py: FAIL, test '{test}' does not pass without a fault: {note}")
         print(f"baseline {test}: pass")
 
-    counts = {"killed": 0, "survived": 0, "waived": 0, "no build": 0, "line gone": 0}
+    counts = {"killed": 0, "survived": 0, "waived": 0, "no build": 0, "time-out": 0,
+              "line gone": 0}
     for row in selected:
         folder = args.build / row["id"]
         place = f"{row['file']}:{row['line']}"
@@ -158,9 +163,9 @@ def main():
         elif not builds(folder, row["file"]):
             verdict, note = "no build", f"see {folder}/build/mutant.build.log"
         else:
-            passed, note = run_test(folder, row["test"])
+            passed, note = run_test(folder, row["test"], args.sim)
             if passed is None:
-                verdict = "no build"
+                verdict = "time-out" if note.startswith("time-out") else "no build"
             elif passed:
                 verdict = "waived" if row.get("waiver", "").strip() else "survived"
                 note = row.get("waiver", "").strip() or note
