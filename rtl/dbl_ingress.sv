@@ -67,6 +67,7 @@ module dbl_ingress
   // ---------------------------------------------------------------------------
 
   localparam int unsigned POOL_W = BEAT_W + BE_W;
+  localparam int unsigned OP_W = $bits(op_e);
   localparam int unsigned HELD_W = TRK_W + 1;
   localparam int unsigned RESERVE_W = HELD_W + PART_W + 1;
 
@@ -75,6 +76,7 @@ module dbl_ingress
   typedef logic [POOL_SLOTS-1:0] slot_vec_t;
   typedef logic [PARTITIONS-1:0] part_vec_t;
   typedef logic [1:0] beat_cnt_t;
+  typedef logic [OP_W-1:0] op_bits_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -94,8 +96,14 @@ module dbl_ingress
     end
   endfunction
 
+  function automatic slot_vec_t decode_slot(slot_t slot);
+    decode_slot = slot_vec_t'(1) << slot;
+  endfunction
+
   function automatic part_vec_t lowest_part(part_vec_t vec);
-    lowest_part = vec & (~vec + part_vec_t'(1));
+    for (int p = 0; p < PARTITIONS; p++) begin
+      lowest_part[p] = vec[p] && !(|(vec & part_vec_t'((1 << p) - 1)));
+    end
   endfunction
 
   function automatic part_t encode_part(part_vec_t onehot);
@@ -145,6 +153,8 @@ module dbl_ingress
   // Partition queues
   part_vec_t                       queue_valid_r;
   slot_t                           queue_head_r    [PARTITIONS];
+  slot_vec_t                       head_onehot_r   [PARTITIONS];
+  part_vec_t                       head_read_r;
   slot_t                           queue_tail_r    [PARTITIONS];
 
   // Arbitration
@@ -158,10 +168,13 @@ module dbl_ingress
   part_vec_t                       quota_self_r;
   part_vec_t                       quota_below_r;
   part_vec_t                       quota_above_r;
-  logic                            last_grant_r;
-  part_t                           last_part_r;
-  logic                            last_below_r;
+  part_vec_t                       use_none_r;
+  part_vec_t                       use_self_r;
+  part_vec_t                       use_below_r;
+  part_vec_t                       use_above_r;
   logic      [    ROOM_W-1:0]      room_r;
+  logic                            room_two_r;
+  logic                            room_one_r;
 
   // Admission output
   logic                            run_r;
@@ -294,7 +307,14 @@ module dbl_ingress
 
   // Grant signals from the arbiter below
   logic      grant_new;
+  part_vec_t grant_onehot;
   slot_t     grant_slot;
+  slot_vec_t grant_slot_onehot;
+  slot_vec_t granted;
+  part_vec_t head_match;
+  logic      succ_valid;
+  slot_t     succ_slot;
+  slot_vec_t unblock;
 
   always_comb begin
     for (int s = 0; s < POOL_SLOTS; s++) begin
@@ -304,9 +324,27 @@ module dbl_ingress
 
   assign match_any  = |match;
   assign match_slot = encode_slot(match);
+  assign granted    = grant_new ? grant_slot_onehot : '0;
 
-  // A match that is admitted in this cycle no longer blocks the new request
-  assign link       = first && match_any && !(grant_new && (grant_slot == match_slot));
+  // A match that is admitted in this cycle no longer blocks the new request.
+  // The match is looked up per head ahead of the grant to keep the link short.
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      head_match[p] = |(head_onehot_r[p] & match);
+    end
+  end
+
+  assign link = first && match_any && !(grant_new && (|(grant_onehot & head_match)));
+
+  always_comb begin
+    succ_valid = |(granted & succ_valid_r);
+    succ_slot  = '0;
+    for (int s = 0; s < POOL_SLOTS; s++) begin
+      succ_slot |= slot_succ_r[s] & {SLOT_W{grant_slot_onehot[s]}};
+    end
+  end
+
+  assign unblock = succ_valid ? decode_slot(succ_slot) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -315,11 +353,9 @@ module dbl_ingress
       blocked_r    <= '0;
       succ_valid_r <= '0;
     end else begin
-      if (grant_new) begin
-        pending_r[grant_slot]    <= 1'b0;
-        succ_valid_r[grant_slot] <= 1'b0;
-        if (succ_valid_r[grant_slot]) blocked_r[slot_succ_r[grant_slot]] <= 1'b0;
-      end
+      pending_r    <= pending_r & ~granted;
+      succ_valid_r <= succ_valid_r & ~granted;
+      blocked_r    <= blocked_r & ~unblock;
       if (first && match_any) youngest_r[match_slot] <= 1'b0;
       if (link) succ_valid_r[match_slot] <= 1'b1;
       if (first) begin
@@ -354,12 +390,25 @@ module dbl_ingress
   // Partition queues
   // ---------------------------------------------------------------------------
 
-  part_vec_t grant_onehot;
   part_t     grant_part;
   part_vec_t enq_onehot;
   part_vec_t link_ok;
   part_vec_t grant_last;
+  part_vec_t head_is_tail;
+  part_vec_t next_read;
+  slot_vec_t slot_read;
   slot_vec_t link_at;
+
+  always_comb begin
+    for (int s = 0; s < POOL_SLOTS; s++) begin
+      slot_read[s] = slot_op_r[s] == OP_READ;
+    end
+
+    for (int p = 0; p < PARTITIONS; p++) begin
+      head_is_tail[p] = queue_head_r[p] == queue_tail_r[p];
+      next_read[p]    = slot_read[slot_next_r[queue_head_r[p]]];
+    end
+  end
 
   // The partition of a new request arrives late, so the last beat is linked
   // behind the tail of every queue that stays live. Only the tail of the
@@ -368,7 +417,7 @@ module dbl_ingress
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
       enq_onehot[p] = last && (req_part == part_t'(p));
-      grant_last[p] = grant_new && grant_onehot[p] && (queue_head_r[p] == queue_tail_r[p]);
+      grant_last[p] = grant_new && grant_onehot[p] && head_is_tail[p];
       link_ok[p]    = queue_valid_r[p] && !grant_last[p];
     end
 
@@ -389,23 +438,34 @@ module dbl_ingress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_valid_r <= '0;
+      head_read_r   <= '0;
       for (int p = 0; p < PARTITIONS; p++) begin
-        queue_head_r[p] <= '0;
-        queue_tail_r[p] <= '0;
+        queue_head_r[p]  <= '0;
+        head_onehot_r[p] <= decode_slot('0);
+        queue_tail_r[p]  <= '0;
       end
     end else begin
       for (int p = 0; p < PARTITIONS; p++) begin
         if (grant_new && grant_onehot[p]) begin
-          if (queue_head_r[p] == queue_tail_r[p]) begin
+          if (head_is_tail[p]) begin
             queue_valid_r[p] <= 1'b0;
           end else begin
             queue_head_r[p] <= slot_next_r[queue_head_r[p]];
+            head_read_r[p]  <= next_read[p];
           end
+        end
+        // The one-hot head loads the new slot whenever it may become the head.
+        // This keeps the late request partition out of its wide load enable.
+        if (!queue_valid_r[p] || (grant_new && grant_onehot[p] && head_is_tail[p])) begin
+          head_onehot_r[p] <= decode_slot(beat_slot);
+        end else if (grant_new && grant_onehot[p]) begin
+          head_onehot_r[p] <= decode_slot(slot_next_r[queue_head_r[p]]);
         end
         if (enq_onehot[p]) begin
           queue_tail_r[p] <= beat_slot;
           if (!link_ok[p]) begin
             queue_head_r[p]  <= beat_slot;
+            head_read_r[p]   <= req_op == OP_READ;
             queue_valid_r[p] <= 1'b1;
           end
         end
@@ -418,7 +478,8 @@ module dbl_ingress
   // ---------------------------------------------------------------------------
 
   // The quota flags are registered one cycle ahead in four versions, one for
-  // each kind of grant the current cycle may make, and the grant picks one.
+  // each kind of grant the current cycle may make. The grant also registers
+  // which version each partition uses, copied per partition to avoid fanout.
   // Credit returns of the current cycle are seen one cycle later, which only
   // delays a grant.
   reserve_t  reserve;
@@ -428,6 +489,7 @@ module dbl_ingress
   part_vec_t quota_below_nxt;
   part_vec_t quota_above_nxt;
   part_vec_t quota_ok;
+  logic      grant_below;
   reserve_t  free_wide;
 
   assign free_wide = reserve_t'(free_trk_r);
@@ -465,19 +527,10 @@ module dbl_ingress
     end
   end
 
-  always_comb begin
-    for (int p = 0; p < PARTITIONS; p++) begin
-      if (!last_grant_r) begin
-        quota_ok[p] = quota_none_r[p];
-      end else if (last_part_r == part_t'(p)) begin
-        quota_ok[p] = quota_self_r[p];
-      end else if (last_below_r) begin
-        quota_ok[p] = quota_below_r[p];
-      end else begin
-        quota_ok[p] = quota_above_r[p];
-      end
-    end
-  end
+  assign grant_below = |(grant_onehot & below_min);
+
+  assign quota_ok = (use_none_r & quota_none_r) | (use_self_r & quota_self_r) |
+                    (use_below_r & quota_below_r) | (use_above_r & quota_above_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -487,9 +540,10 @@ module dbl_ingress
       quota_self_r  <= '0;
       quota_below_r <= '0;
       quota_above_r <= '0;
-      last_grant_r  <= 1'b0;
-      last_part_r   <= '0;
-      last_below_r  <= 1'b0;
+      use_none_r    <= '1;
+      use_self_r    <= '0;
+      use_below_r   <= '0;
+      use_above_r   <= '0;
     end else begin
       for (int p = 0; p < PARTITIONS; p++) begin
         held_r[p] <= held_r[p]
@@ -503,9 +557,10 @@ module dbl_ingress
       quota_self_r <= quota_self_nxt;
       quota_below_r <= quota_below_nxt;
       quota_above_r <= quota_above_nxt;
-      last_grant_r <= grant_new;
-      last_part_r <= grant_part;
-      last_below_r <= below_min[grant_part];
+      use_none_r <= grant_new ? '0 : '1;
+      use_self_r <= grant_new ? grant_onehot : '0;
+      use_below_r <= (grant_new && grant_below) ? ~grant_onehot : '0;
+      use_above_r <= (grant_new && !grant_below) ? ~grant_onehot : '0;
     end
   end
 
@@ -513,19 +568,22 @@ module dbl_ingress
   // Response room
   // ---------------------------------------------------------------------------
 
-  logic room_two;
-  logic room_one;
-  logic grant_read;
+  logic [ROOM_W-1:0] room_nxt;
+  logic              grant_read;
 
-  assign room_two = room_r >= ROOM_W'(2);
-  assign room_one = room_r != '0;
+  assign room_nxt = room_r - (grant_new ? (grant_read ? ROOM_W'(2) : ROOM_W'(1)) : '0)
+                  + (i_rsp_done_valid ? ROOM_W'(i_rsp_done.beats) : '0);
 
+  // The room flags are registered to keep the compare out of the arbiter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      room_r <= ROOM_W'(RSP_ROOM);
+      room_r     <= ROOM_W'(RSP_ROOM);
+      room_two_r <= RSP_ROOM >= 2;
+      room_one_r <= RSP_ROOM != 0;
     end else begin
-      room_r <= room_r - (grant_new ? (grant_read ? ROOM_W'(2) : ROOM_W'(1)) : '0)
-              + (i_rsp_done_valid ? ROOM_W'(i_rsp_done.beats) : '0);
+      room_r     <= room_nxt;
+      room_two_r <= room_nxt >= ROOM_W'(2);
+      room_one_r <= room_nxt != '0;
     end
   end
 
@@ -533,33 +591,56 @@ module dbl_ingress
   // Weighted round-robin
   // ---------------------------------------------------------------------------
 
-  part_vec_t head_read;
+  part_vec_t head_blocked;
   part_vec_t eligible;
   part_vec_t with_tokens;
-  part_vec_t candidates;
-  part_vec_t upper;
+  part_vec_t tokens_upper;
+  part_vec_t eligible_upper;
   logic      any_tokens;
   logic      grant_enable;
 
+  // Head state through the one-hot heads
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
-      head_read[p] = slot_op_r[queue_head_r[p]] == OP_READ;
-      eligible[p]  = queue_valid_r[p] && !blocked_r[queue_head_r[p]] &&
-                     (head_read[p] ? room_two : room_one) && quota_ok[p];
+      head_blocked[p] = |(head_onehot_r[p] & blocked_r);
+      eligible[p]     = queue_valid_r[p] && quota_ok[p] && !head_blocked[p] &&
+                        (head_read_r[p] ? room_two_r : room_one_r);
       with_tokens[p] = eligible[p] && (tokens_r[p] != 4'd0);
     end
   end
 
+  assign tokens_upper   = with_tokens & after_mask_r;
+  assign eligible_upper = eligible & after_mask_r;
+  assign any_tokens     = |with_tokens;
+
+  // Four picks in parallel, then the first nonempty one
+  always_comb begin
+    if (|tokens_upper) begin
+      grant_onehot = lowest_part(tokens_upper);
+    end else if (any_tokens) begin
+      grant_onehot = lowest_part(with_tokens);
+    end else if (|eligible_upper) begin
+      grant_onehot = lowest_part(eligible_upper);
+    end else begin
+      grant_onehot = lowest_part(eligible);
+    end
+    if (i_replay_valid) grant_onehot = '0;
+  end
+
   // Replays take the admission port ahead of new requests
   assign grant_enable = run_r && !skid_valid_r && !i_replay_valid;
-  assign any_tokens   = |with_tokens;
-  assign candidates   = any_tokens ? with_tokens : eligible;
-  assign upper        = candidates & after_mask_r;
-  assign grant_onehot = lowest_part((|upper) ? upper : candidates);
-  assign grant_new    = grant_enable && (|candidates);
+  assign grant_new    = grant_enable && (|eligible);
   assign grant_part   = encode_part(grant_onehot);
-  assign grant_slot   = queue_head_r[grant_part];
-  assign grant_read   = |(grant_onehot & head_read);
+  assign grant_read   = |(grant_onehot & head_read_r);
+
+  always_comb begin
+    grant_slot        = '0;
+    grant_slot_onehot = '0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      grant_slot |= queue_head_r[p] & {SLOT_W{grant_onehot[p]}};
+      grant_slot_onehot |= head_onehot_r[p] & {POOL_SLOTS{grant_onehot[p]}};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -584,30 +665,38 @@ module dbl_ingress
   // Admission output
   // ---------------------------------------------------------------------------
 
-  logic  replay_take;
-  logic  take;
-  logic  leave;
-  slot_t record_slot;
-  req_t  record;
+  logic      replay_take;
+  logic      take;
+  logic      leave;
+  slot_vec_t record_onehot;
+  op_bits_t  record_op;
+  req_t      record;
 
-  assign replay_take = i_replay_valid && o_replay_ready;
-  assign take        = replay_take || grant_new;
-  assign leave       = out_valid_r && i_adm_ready;
-  assign record_slot = i_replay_valid ? i_replay_slot : grant_slot;
+  assign replay_take   = i_replay_valid && o_replay_ready;
+  assign take          = replay_take || grant_new;
+  assign leave         = out_valid_r && i_adm_ready;
+  // The grant is empty while a replay is offered, so the two selects are merged
+  assign record_onehot = grant_slot_onehot | (i_replay_valid ? decode_slot(i_replay_slot) : '0);
 
+  // Slot table read as an AND-OR over the one-hot slot
   always_comb begin
-    record.slot      = record_slot;
-    record.op        = slot_op_r[record_slot];
-    record.addr      = slot_addr_r[record_slot];
-    record.dom       = slot_dom_r[record_slot];
-    record.id        = slot_id_r[record_slot];
-    record.part      = slot_part_r[record_slot];
-    record.full      = slot_full_r[record_slot];
-    record.malformed = slot_malformed_r[record_slot];
-    record.replay    = i_replay_valid;
-    record.trk       = i_replay_valid ? i_replay_trk : '0;
-    record.gen       = i_replay_valid ? i_replay_gen : '0;
-    record.err       = i_replay_valid && i_replay_err;
+    record      = '0;
+    record_op   = '0;
+    record.slot = grant_slot | (i_replay_valid ? i_replay_slot : '0);
+    for (int s = 0; s < POOL_SLOTS; s++) begin
+      record_op |= slot_op_r[s] & {OP_W{record_onehot[s]}};
+      record.addr |= slot_addr_r[s] & {ADDR_W{record_onehot[s]}};
+      record.dom |= slot_dom_r[s] & {DOM_W{record_onehot[s]}};
+      record.id |= slot_id_r[s] & {ID_W{record_onehot[s]}};
+      record.part |= slot_part_r[s] & {PART_W{record_onehot[s]}};
+      record.full |= slot_full_r[s] && record_onehot[s];
+      record.malformed |= slot_malformed_r[s] && record_onehot[s];
+    end
+    record.op     = op_e'(record_op);
+    record.replay = i_replay_valid;
+    record.trk    = i_replay_valid ? i_replay_trk : '0;
+    record.gen    = i_replay_valid ? i_replay_gen : '0;
+    record.err    = i_replay_valid && i_replay_err;
   end
 
   always_ff @(posedge i_clk) begin
@@ -657,11 +746,23 @@ module dbl_ingress
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  held_t held_sum;
+  held_t     held_sum;
+  logic      heads_match;
+  part_vec_t valid_read;
 
   always_comb begin
     held_sum = free_trk_r;
     for (int p = 0; p < PARTITIONS; p++) held_sum += held_r[p];
+  end
+
+  always_comb begin
+    heads_match = 1'b1;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      if (queue_valid_r[p] && (head_onehot_r[p] != decode_slot(queue_head_r[p]))) begin
+        heads_match = 1'b0;
+      end
+      valid_read[p] = queue_valid_r[p] && slot_read[queue_head_r[p]];
+    end
   end
 
   a_req_hold :
@@ -709,6 +810,10 @@ module dbl_ingress
   a_room_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) room_r <= ROOM_W'(RSP_ROOM));
 
+  a_room_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (room_two_r == (room_r >= ROOM_W'(2))) && (room_one_r == (room_r != '0)));
+
   a_room_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_new |-> room_r >= (grant_read ? ROOM_W'(2) : ROOM_W'(1)));
@@ -716,6 +821,12 @@ module dbl_ingress
   a_grant_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_new |-> pending_r[grant_slot] && !blocked_r[grant_slot]);
+
+  a_head_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) heads_match);
+
+  a_head_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_read_r & queue_valid_r) == valid_read);
 
   a_replay_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
