@@ -27,64 +27,64 @@ borders. Slack is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 259,890 cells, 32,729 of them registers, and 464
-macros. Its worst slack is -314 ps. The table below gives the figures of each
-unit from ``make synth``.
+The full-size build has 263,831 cells and 464 macros. Its worst slack is
+-242 ps. The table below gives the figures of each unit from
+``make synth``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 11 9 9 27 9 35
+   :widths: 12 10 10 30 9 29
 
    * - Unit
      - Cells
      - Registers
      - Macros
      - Slack
-     - Worst path
+     - Worst endpoint
    * - ``u_ingress``
-     - 40,382
-     - 6,546
+     - 44,883
+     - 7,632
      - 10 fakeregfile_64x64
-     - -314
-     - ``u_ingress.queue_head_r`` to ``u_ingress.out_req_r``
+     - 67
+     - ``u_ingress.out_req_r[69]``
    * - ``u_idx``
-     - 4,173
+     - 4,172
      - 761
      - none
-     - 498
-     - ``u_tag.d_req_r`` to ``u_idx.skid_valid_r``
+     - 417
+     - ``u_idx.skid_valid_r``
    * - ``u_tag``
-     - 7,027
+     - 6,987
      - 2,300
      - 48 fakeram7_2048x39
-     - 75
-     - ``u_tag.d_req_r`` to ``u_tag.pend_q``
+     - -20
+     - ``u_tag.pend_q[0][6]``
    * - ``u_repl``
-     - 10,012
+     - 9,955
      - 1,783
      - 128 fakeram7_256x32
-     - 359
-     - ``u_tag.d_set_r`` to ``u_repl.u_draw.gen_queue_r``
+     - 397
+     - ``u_repl.u_draw.gen_fill_r[2]``
    * - ``u_mshr``
-     - 71,831
-     - 8,398
+     - 71,334
+     - 8,402
      - 7 fakeregfile_32x46
-     - -116
-     - ``u_tag.d_req_r`` to ``u_mshr.u_trk.hold_r``
+     - -242
+     - ``u_mshr.u_trk.phase_r[24][1]``
    * - ``u_data``
-     - 94,002
+     - 93,974
      - 10,950
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 422
-     - ``u_mshr.r_trk_r`` to a data RAM address
+     - 586
+     - ``u_data.g_bank[0].g_half[1].u_ram.g_macro.g_row[6].g_col[0].g_256x256.u_macro.addr_in[5]``
    * - ``u_csr``
-     - 8,967
+     - 9,121
      - 1,991
      - none
-     - 603
-     - ``i_apb_paddr`` to ``u_csr.pslverr_r``
+     - 764
+     - ``u_csr.min_sum_r[7]``
    * - ``top``
-     - 23,496
+     - 23,405
      - 
      - 
      - 
@@ -93,64 +93,64 @@ unit from ``make synth``.
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 324,425 cells, 60,767 of them registers, and 72 macros.
-Its worst slack is -179 ps. The table below gives the figures of each unit
-from ``make synth-layout``.
+The 128 KB build has 325,739 cells and 72 macros. Its worst slack is
+-139 ps. The table below gives the figures of each unit from
+``make synth-layout``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 11 9 9 27 9 35
+   :widths: 12 10 10 30 9 29
 
    * - Unit
      - Cells
      - Registers
      - Macros
      - Slack
-     - Worst path
+     - Worst endpoint
    * - ``u_ingress``
-     - 40,378
-     - 6,546
+     - 44,991
+     - 7,632
      - 10 fakeregfile_64x64
-     - -148
-     - ``u_ingress.queue_head_r`` to ``u_ingress.out_req_r``
+     - 144
+     - ``u_ingress.quota_self_r[13]``
    * - ``u_idx``
-     - 4,089
+     - 4,018
      - 745
      - none
-     - 465
-     - ``u_tag.d_req_r`` to ``u_idx.skid_valid_r``
+     - 486
+     - ``u_idx.skid_valid_r``
    * - ``u_tag``
-     - 6,217
+     - 6,227
      - 2,112
      - 24 fakeram7_128x64
-     - 50
-     - ``u_tag.d_req_r`` to ``u_tag.rcmd_r``
+     - 115
+     - ``u_tag.pend_q[5][11]``
    * - ``u_repl``
-     - 128,048
+     - 128,758
      - 30,213
      - none
-     - 346
-     - ``u_repl.exec_cmd_r`` to a metadata bank flop
+     - 205
+     - ``u_repl.u_draw.gen_count_r[41]``
    * - ``u_mshr``
-     - 71,446
+     - 69,951
      - 8,266
      - 7 fakeregfile_32x46
-     - -179
-     - ``u_tag.d_req_r`` to ``u_mshr.u_trk.active_r``
+     - -139
+     - ``u_mshr.u_trk.hold_r[19]``
    * - ``u_data``
-     - 43,695
-     - 10,894
+     - 41,896
+     - 10,365
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 852
-     - ``u_mshr.r_trk_r`` to a data RAM address
+     - 730
+     - ``u_data.g_bank[3].g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro (ce_in)``
    * - ``u_csr``
-     - 9,058
+     - 8,864
      - 1,991
      - none
-     - 401
-     - ``i_apb_paddr`` to ``u_csr.pslverr_r``
+     - 422
+     - ``u_csr.pslverr_r``
    * - ``top``
-     - 21,494
+     - 21,034
      - 
      - 
      - 
@@ -210,6 +210,14 @@ with the same script, constraints and settings.
        compare.
      - 214, 417
      - 603, 401
+   * - ``u_ingress.queue_head_r`` to ``u_ingress.out_req_r`` and
+       ``u_ingress.blocked_r``
+     - Each queue head is also kept as a one-hot slot vector, so eligibility,
+       the granted record and its successor are AND-OR selects instead of two
+       64-to-1 multiplexers in series. The four round-robin picks run side by
+       side, and the head's Read flag and the room flags are registered.
+     - -314, -148
+     - 67, 145
 
 After the read register, the worst path from any input port into
 ``u_mshr`` starts at ``i_axi_bid``, and that is the figure given for it.
@@ -232,46 +240,32 @@ The table below lists the paths that still miss the clock in the final runs.
    * - Path
      - Slack (full, 128 KB)
      - Cause and state
-   * - ``u_ingress.queue_head_r`` to ``u_ingress.out_req_r`` and
-       ``u_ingress.blocked_r``
-     - -314, -148
-     - Arbitration reads the operation and blocked bit of every queue head
-       through 64-to-1 multiplexers, grants, and then reads the granted
-       slot's record and successor through a second pair. No change was
-       tried. Head slots kept as one-hot vectors would replace both
-       multiplexer trees with AND-OR selects.
    * - ``u_tag.d_req_r`` to the retirement state of ``u_mshr.u_trk``
        (``hold_r``, ``active_r``, ``phase_r``, ``o_trk_free_part``)
-     - -116, -179
+     - -242, -139
      - The search address and valid of ``dbl_tag`` are selected by its
        decision, so they reach ``dbl_mshr`` about 2,000 ps after the clock.
        The tracker search compares 42 address bits, and a tracker retires
        only without a match in the same cycle. Two changes in
        ``dbl_mshr_trk`` are in the RTL: the retirement is picked from the
        two lowest candidates chosen before the search arrives, and the final
-       pick of the free pulse is made behind its register. Without them the
-       path had -180 and -95 before the other changes, and -303 and -205
-       after them. The fix belongs in ``dbl_tag``, which must present its
-       search from registers or from both candidate requests.
-   * - ``i_req_domain`` to ``u_ingress.queue_head_r``
-     - -95, -140
-     - The domain-to-partition lookup (256 entries) takes about 1,000 ps
-       after the 500 ps input delay, and the queue update follows it. Two
-       changes raised the slack (section 5). A further gain needs the lookup
-       out of the port cycle, which adds a cycle to the read-hit path.
-
-``dbl_tag`` has no failing path of its own in these runs, but its decision
-starts both paths through it.
+       pick of the free pulse is made behind its register. The best slack
+       seen was -116 and -139. The fix belongs in ``dbl_tag``, which must
+       present its search from registers or from both candidate requests.
+   * - ``u_tag.d_req_r`` to ``u_tag.pend_q``
+     - -20, 115
+     - The same late decision selects the entry pushed into the pending
+       list. Earlier runs gave 75 ps for this path at full size.
 
 In three runs of ``make synth`` whose RTL differed only away from the
-arbitration path, its worst slack was -161, -314 and -430 ps. In two runs
-that differed only in ``dbl_mshr_trk``, the domain path had -8 and -95 ps. A
-single run places these paths to within a few hundred ps only.
+arbitration path, its worst slack was -161, -314 and -430 ps, and the tracker
+path moved between -116 and -242 ps with changes outside it. A single run
+places these paths to within a few hundred ps only.
 
 7. Size for Layout
 ==================
 
-The 128 KB build has 324,425 cells, far past the 40,000 cells that the layout
+The 128 KB build has 325,739 cells, far past the 40,000 cells that the layout
 flow takes in one block. It must be laid out unit by unit from the one
 ``syn/config.mk`` and ``syn/dbl_top.sdc``, and ``u_repl``, ``u_mshr``,
 ``u_ingress`` and ``u_data`` each stay above that limit on their own. About
@@ -288,7 +282,7 @@ contributors and what makes them large.
      - Registers
      - Main contributor
    * - ``u_repl``
-     - 128,048
+     - 128,758
      - 30,213
      - Sixteen metadata banks of 128 by 14 bits (1,792 bits each) stay in
        flops, because they are under the 4,096-bit macro threshold of the
@@ -296,25 +290,25 @@ contributors and what makes them large.
        fakeram7_256x32 macros and the unit has 10,012 cells. A lower
        threshold for this build would put each bank in one fakeram7_128x64.
    * - ``u_mshr``
-     - 71,446
+     - 69,951
      - 8,266
      - The waiter chains (``link_r``, 64 by 6 bits with 64 read ports), 32
        tracker records with their 42-bit address compares against the search
        and the write-back buffer, and the 16-entry write-back address table
        searched by every miss.
    * - ``u_data``
-     - 43,695
+     - 41,896
      - 10,894
      - The response staging (4 by 529 bits) and prefetch (2 by 529 bits)
        buffers and the bank output registers (4 lines of 512 bits) are flops.
    * - ``u_ingress``
-     - 40,378
-     - 6,546
+     - 44,991
+     - 7,632
      - The slot address table (``slot_addr_r``, 64 by 42 bits) has 65 read
        ports, one comparator per slot for same-address order and one for
        admission, and the 256-entry domain-to-partition lookup sits on the
        request port.
    * - ``top``
-     - 21,494
+     - 21,034
      - 
      - Glue of ``dbl_top`` and logic merged across unit borders.
