@@ -176,8 +176,10 @@ o_apb_pready    out        1      Ready
 o_apb_pslverr   out        1      Error
 ==============  =========  =====  ==========================================
 
-Every access completes in its first access-phase cycle (no wait states), and
-``o_apb_pready`` is low only during reset. A write with ``i_apb_pstrb`` other
+Every access completes in its first access-phase cycle (no wait states),
+except reads of ``CNT_DOMAIN_CONFLICTS``, which take up to four wait states
+(section 7). ``o_apb_pready`` is low during reset and during those wait
+states. A write with ``i_apb_pstrb`` other
 than ``4'b1111`` returns PSLVERR and changes nothing.
 
 2.6 Interrupt
@@ -379,12 +381,18 @@ The generator output number ``n`` (from 0) is ``G[n] = P(K_g, 0, n)``, with
 zero after reset and after every key swap. Only the events below consume
 outputs, one each and in this order for one request:
 
-1. an install, whose first output gives the tie-break bit and the first
-   victim draw;
-2. each victim redraw after a locked draw.
+1. each relocation attempt that has a candidate (section 5.7);
+2. an install, whose output gives the tie-break bit and the first victim
+   draw;
+3. each victim redraw after a locked draw;
+4. the conflict choice, when relocation is off or has failed and a candidate
+   exists (section 5.7).
 
-No other event, and no request that does not install, consumes an output.
-A serialized test can therefore predict every placement and victim.
+An install that follows a successful relocation does not use its tie-break
+bit. A conflict choice replaces the install's output, so one request consumes
+either items 1 to 3 or items 1 and 4. No other event, and no request that
+does not install, consumes an output. A serialized test can therefore
+predict every placement, relocation and victim.
 
 5.3 Install location
 --------------------
@@ -436,14 +444,57 @@ The table below lists the cases in which a miss is served uncached.
 Case                                         Generator outputs consumed
 ===========================================  ===========================
 The partition's region bitmap is empty       none
-Conflict: both indexed sets are full         none
-Four locked draws in a row                   four
+Conflict with no conflict candidate          one per relocation attempt
+Four locked draws in a row                   four, after any relocation
 ===========================================  ===========================
 
-Relocation and conflict eviction are not built in this release, so every
-conflict is served uncached and counted as a conflict event.
-
 A Clean-Invalidate never installs.
+
+5.7 Conflicts
+-------------
+
+An install whose two indexed sets have no invalid usable way is a conflict.
+Two kinds of candidate tags are drawn from in a conflict. Both are valid, not
+busy (section 5.3) and in a usable way of one of the two sets, and they are
+numbered from 0 in the order skew 0 way 0 to way ``USABLE_WAYS - 1``, then
+skew 1 in the same order. A conflict candidate must also hold an entry in the
+installing partition's regions that no tracker holds (section 5.5). A
+relocation candidate has no further condition. A pick from ``n`` candidates
+with output ``G`` takes candidate ``(G[16:1] * n) >> 16``.
+
+With ``RELOC_ATTEMPTS`` above zero, the slice makes up to that many
+relocation attempts. Each attempt with at least one relocation candidate
+consumes one output and picks a candidate tag in skew ``s``. The tag's set in
+skew ``1 - s`` is computed from the tag's own address and domain under the
+active key of that skew. When that set has an invalid usable way (the same
+definition as in section 5.3), the tag moves to its lowest such way, its data
+entry's reverse pointer follows it, and the relocation succeeds. The request
+then installs into the way that the tag left, as an ordinary install with its
+own output and victim draw (section 5.4). An attempt whose set has no invalid
+usable way fails, and the next attempt may pick the same tag again. When no
+relocation candidate exists, the remaining attempts are skipped without
+consuming outputs. A relocated line keeps its entry, data and dirty state and
+still hits at its new place, including a line whose fill is in flight.
+
+When relocation is off or every attempt has failed, the request makes a
+conflict choice. With at least one conflict candidate, one output is consumed
+and the request takes the picked tag's way and data entry. The line held
+there is evicted and written back when dirty, the new tag is written in its
+place with the same entry, and no other entry is evicted. With no conflict
+candidate, the request is served uncached (section 3.6) and consumes nothing
+further.
+
+A conflict that ends in a conflict choice or an uncached service is a
+conflict event. It increments ``CNT_CONFLICTS`` and the installing domain's
+``CNT_DOMAIN_CONFLICTS``. A conflict resolved by relocation is not a conflict
+event. Each attempt increments ``CNT_RELOC_ATTEMPTS`` and each successful one
+``CNT_RELOC_SUCCESS``. ``CNT_EVICTIONS`` counts valid lines evicted by victim
+draws and by conflict choices.
+
+Operations decided after a conflict see its tag moves and writes as if they
+had completed before their own lookup. ``MODE`` fields written while requests
+are in flight take effect from the next conflict or install decided after the
+write's access phase.
 
 6. Reset, Clear and Keys
 ========================
@@ -463,9 +514,9 @@ During reset ``o_req_ready``, ``o_rsp_valid``, ``o_axi_awvalid``,
 6.2 RAM clear
 -------------
 
-After reset the slice clears the valid bits of every tag and data entry. The
-clear takes ``SETS + 8`` cycles or fewer, and ``STATUS.CLEAR_DONE`` is set when
-it ends. APB accesses are served from the first cycle after reset.
+After reset the slice clears the valid bits of every tag and data entry and
+the per-domain conflict counters. The clear takes ``max(SETS, 256) + 8``
+cycles or fewer, and ``STATUS.CLEAR_DONE`` is set when it ends. APB accesses are served from the first cycle after reset.
 
 6.3 Keys
 --------
@@ -477,11 +528,40 @@ shadow set is empty. Software writes the six shadow words and then writes
 active and clears the generator counter, and ``o_req_ready`` can rise within
 four cycles of the commit's access phase, and ``STATUS.SHADOW_COMMITTED``
 stays clear. Otherwise the commit sets ``STATUS.SHADOW_COMMITTED`` and the
-committed set waits for a key refresh, which is not built in this release. A
-write to a shadow key word clears ``STATUS.SHADOW_COMMITTED``.
+committed set waits for a key refresh (section 6.4). A write to a shadow key
+word clears ``STATUS.SHADOW_COMMITTED``.
 
 The slice accepts no request before the RAM clear has ended and a key set is
 active, so it never serves a request under the reset keys.
+
+6.4 Key refresh
+---------------
+
+A key refresh is requested by a write of ``COMMAND.REFRESH``, or when
+``CONFLICT_THRESHOLD`` is not zero and ``CNT_CONFLICTS`` reaches it. A request
+made before ``STATUS.CLEAR_DONE`` is set is held until it is. A request made
+while a refresh is requested or running adds nothing. ``STATUS.REFRESH_BUSY``
+is set from the request until the refresh ends.
+
+While ``STATUS.SHADOW_COMMITTED`` is clear, the refresh waits and sets
+``IRQ_STATUS.KEY_REQUEST``. Once a set is committed, the refresh runs these
+steps in order:
+
+1. Admission of new requests stops. Requests keep being accepted into the
+   pool while it has room, and they wait in their queues.
+2. Every admitted request is decided, and every tracker retires, including
+   the replays of its waiters.
+3. The region walker cleans and invalidates every valid entry of all 16
+   regions (section 8.4), with ``STATUS.WALK_BUSY`` set.
+4. The write-back buffer empties, every write having its B response.
+5. The committed set becomes active, ``STATUS.SHADOW_COMMITTED`` is cleared,
+   the generator counter is cleared and ``CNT_CONFLICTS`` is cleared.
+6. ``CNT_REFRESHES`` is incremented, ``STATUS.REFRESH_BUSY`` is cleared and
+   admission resumes.
+
+After a refresh no line is valid, so every placement follows the new keys and
+the generator restarts from output 0. A write-back error during step 3 or 4
+is reported as in section 9 and does not stop the refresh.
 
 7. Registers
 ============
@@ -529,6 +609,7 @@ Address     Name                      Access  Description
 0x0824      CNT_REFRESHES             RO      Key refreshes
 0x0828      CNT_MEM_ERRORS            RO      Memory error responses
 0x082C      CNT_STASHES               RO      Stash requests decided
+0x0C00+4d   CNT_DOMAIN_CONFLICTS[d]   RO      Conflict events of domain d
 ==========  ========================  ======  =========================================
 
 Counters are 32 bits, wrap at 2^32 and reset to zero. A request is counted
@@ -537,7 +618,10 @@ an older miss to its address counts as a miss, and its later replay is not
 counted again. A malformed request counts in neither, and ``CNT_STASHES``
 counts well-formed Stash requests only. ``CNT_INSTALLS``, ``CNT_UNCACHED`` and
 ``CNT_CONFLICTS`` count every install, uncached service and conflict, including
-those of a waiter that misses on replay.
+those of a waiter that misses on replay. ``CNT_CONFLICTS`` is cleared by a key
+swap. ``CNT_DOMAIN_CONFLICTS[d]`` counts the conflict events of installs by
+domain ``d`` since reset and is cleared by the RAM clear. A read of it takes up
+to four wait states.
 
 7.1 Field definitions
 ---------------------
@@ -623,13 +707,34 @@ so a slow response port stalls admission but never a request in flight.
 8.4 Region reassignment
 -----------------------
 
-The region walker is not built in this release. When it is, removing a region
-from a partition's bitmap stops new victim draws in that region at once and
-pauses admission of new requests of that partition until no tracker holds an
-entry of the region. The walker then cleans and invalidates every valid entry
-of the region, and admission resumes. A tenant that keeps one line of the
-region busy therefore cannot delay the walk for longer than its outstanding
-requests take to drain.
+A write of ``PART_REGIONS[p]`` that clears a set bit removes that region from
+partition ``p``. From the cycle after the write's access phase, no victim draw
+or conflict choice of ``p`` uses the region. The region is then walked:
+
+1. Admission of new requests of ``p`` pauses until no tracker holds an entry
+   of the region (section 5.5).
+2. For every valid entry of the region, in ascending entry order, the walker
+   reads the line's address and domain from its tag and issues a
+   Clean-Invalidate of that line and domain. Admission of ``p`` resumes when
+   this step starts.
+3. The walk ends when every Clean-Invalidate it issued has completed.
+
+The walker's Clean-Invalidates act exactly as section 3.5 states, writing a
+dirty line back, but they are never answered on the response port. They take
+a request slot and enter ahead of new requests, as replays do. A line of the
+region that a request hits before the walker reaches it hits normally. When
+the walk ends, no entry of the region is valid unless a request installed
+there after the region was given to another partition.
+
+Regions removed while a walk runs wait and are walked after it, in ascending
+region order. ``STATUS.WALK_BUSY`` is set while a region waits or is walked.
+A write that adds a region owned by another partition, or one waiting or being
+walked, returns PSLVERR and changes nothing. A region that is neither owned
+nor walked is free and may be added to any partition. A walk that a refresh
+starts covers all 16 regions, owned or not (section 6.4).
+
+Regions are walked only after ``STATUS.CLEAR_DONE`` is set. A region removed
+before that is walked after it.
 
 9. Errors
 =========

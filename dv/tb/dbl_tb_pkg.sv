@@ -748,6 +748,9 @@ package dbl_tb_pkg;
     `include "dbl_tests_tracker.svh"
     `include "dbl_tests_wbb.svh"
     `include "dbl_tests_stats.svh"
+    `include "dbl_tests_conflict.svh"
+    `include "dbl_tests_part.svh"
+    `include "dbl_tests_refresh.svh"
 
     task run_test(string name);
       case (name)
@@ -778,6 +781,9 @@ package dbl_tb_pkg;
           if (!found) run_tracker_test(name, found);
           if (!found) run_wbb_test(name, found);
           if (!found) run_stats_test(name, found);
+          if (!found) run_conflict_test(name, found);
+          if (!found) run_part_test(name, found);
+          if (!found) run_refresh_test(name, found);
           if (!found) begin
             fail($sformatf("unknown test %s", name));
             finish_test();
