@@ -82,11 +82,35 @@ slot is admitted.
 ===============
 
 ``dbl_idx`` instantiates ``dbl_perm`` twice (skew 0 and skew 1 keys, tweak =
-domain). The request record moves with the two stages. A skid register behind
-the second stage takes one request when ``i_ready`` is low, so the stages stall
-only while it is full and never wait on the tag stage's late ready. ``o_set[s]`` is the low ``SET_W`` bits of
-skew ``s``'s output. The generator key is exported with a one-cycle
+domain). The request record moves with the two stages, and ``o_set[s]`` is the
+low ``SET_W`` bits of skew ``s``'s output. The stages never stall. A
+three-entry output buffer behind the second stage holds lookups while
+``i_ready`` is low, and a lookup is taken only while the buffer has room for it
+and for every lookup ahead of it. When the buffer is empty the second stage
+drives the outputs directly. The generator key is exported with a one-cycle
 ``o_gen_reseed`` pulse whenever it changes.
+
+The relocation pass uses the same two stages under the active key of the
+requested skew. A relocation request has priority at the input, so
+``o_ready`` is low in any cycle in which ``i_reloc_idx_valid`` is high and the
+lookup waits. ``o_reloc_idx_ready`` is always high. The table below gives the
+relocation ports.
+
+=====================  ======  ========  ================================================
+Port                   Width   Dir       Description
+=====================  ======  ========  ================================================
+``i_reloc_idx_valid``  1       in        Relocation request
+``o_reloc_idx_ready``  1       out       Always high
+``i_reloc_idx_skew``   1       in        Skew whose set is wanted
+``i_reloc_idx_addr``   addr_t  in        Line address of the tag
+``i_reloc_idx_dom``    dom_t   in        Domain of the tag
+``o_reloc_set_valid``  1       out       Result pulse
+``o_reloc_set``        set_t   out       Set of the requested skew
+=====================  ======  ========  ================================================
+
+A request transferred in cycle ``t`` returns ``o_reloc_set_valid`` and its set
+in cycle ``t + 2``, whatever the state of the lookup path, so results come back
+in request order. Only the permutation of the requested skew is clocked.
 
 4. Tag Stage and Decision
 =========================
@@ -586,7 +610,10 @@ arbitration path, and no new request is granted while a replay is offered.
 9.2 Index stages
 ----------------
 
-Both stages move together while the skid register is empty. A commit with no active key set copies the
+The output buffer writes the second stage's lookup into the slot at its write
+pointer in every cycle that the stage is valid, and ``i_ready`` moves only the
+pointers and the count. This keeps the tag stage's late ready off the data
+enables. A commit with no active key set copies the
 shadow set as it stood before that cycle, and ``o_gen_reseed`` pulses in the
 first cycle that ``o_gen_key`` shows the new key.
 

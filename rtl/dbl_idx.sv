@@ -20,6 +20,15 @@ module dbl_idx
   output req_t                   o_req,
   output set_t [SKEWS-1:0]       o_set,
 
+  // Relocation index pass
+  input  logic                   i_reloc_idx_valid,
+  output logic                   o_reloc_idx_ready,
+  input  logic                   i_reloc_idx_skew,
+  input  addr_t                  i_reloc_idx_addr,
+  input  dom_t                   i_reloc_idx_dom,
+  output logic                   o_reloc_set_valid,
+  output set_t                   o_reloc_set,
+
   // Key loading
   input  logic                   i_key_wr,
   input  logic [2:0]             i_key_word,
@@ -108,87 +117,179 @@ module dbl_idx
   // Pipeline control
   // ---------------------------------------------------------------------------
 
-  logic                 s1_valid_r;
-  logic                 s1_valid_nxt;
-  logic                 s2_valid_r;
-  logic                 s2_valid_nxt;
-  logic                 skid_valid_r;
-  logic                 skid_valid_nxt;
-  logic                 advance;
-  req_t                 s1_req_r;
-  req_t                 s2_req_r;
-  req_t                 skid_req_r;
-  set_t [SKEWS-1:0]     s2_set;
-  set_t [SKEWS-1:0]     skid_set_r;
+  // The permutation stages never stall. A lookup is taken only while the
+  // output buffer has room for it and for every lookup ahead of it, so a
+  // relocation can always pass the stages at a fixed latency.
+  localparam int unsigned                BUF_DEPTH = 3;
+  localparam int unsigned                BUF_PTR_W = $clog2(BUF_DEPTH);
+  localparam int unsigned                BUF_CNT_W = $clog2(BUF_DEPTH + 1);
+  localparam logic [BUF_PTR_W-1:0]       BUF_LAST  = BUF_PTR_W'(BUF_DEPTH - 1);
 
-  // The tag stage decides its ready late in the cycle, so it only loads the
-  // skid flag. The stages move whenever the skid register is empty, and a
-  // stalled output is parked there.
-  assign advance = !skid_valid_r;
+  logic                                  s1_valid_r;
+  logic                                  s2_valid_r;
+  logic                                  s1_reloc_r;
+  logic                                  s2_reloc_r;
+  logic                                  s1_skew_r;
+  logic                                  s2_skew_r;
+  req_t                                  s1_req_r;
+  req_t                                  s2_req_r;
+  set_t [SKEWS-1:0]                      s2_set;
+  logic                                  reloc_take;
+  logic                                  lookup_take;
+  logic [SKEWS-1:0]                      perm_en0;
+  logic [SKEWS-1:0]                      perm_en1;
+  dom_t                                  perm_dom;
+  addr_t                                 perm_addr;
+  logic [BUF_CNT_W:0]                    in_flight;
+
+  typedef struct packed {
+    req_t             req;
+    set_t [SKEWS-1:0] set;
+  } entry_t;
+
+  entry_t                                buf_r     [BUF_DEPTH];
+  logic [BUF_PTR_W-1:0]                  buf_wr_r;
+  logic [BUF_PTR_W-1:0]                  buf_wr_nxt;
+  logic [BUF_PTR_W-1:0]                  buf_rd_r;
+  logic [BUF_PTR_W-1:0]                  buf_rd_nxt;
+  logic [BUF_CNT_W-1:0]                  buf_count_r;
+  logic [BUF_CNT_W-1:0]                  buf_count_nxt;
+  logic                                  buf_empty;
+  logic                                  buf_push;
+  logic                                  buf_pop;
+
+  // Relocation first
+  assign reloc_take  = i_reloc_idx_valid;
+  assign in_flight   = (BUF_CNT_W + 1)'(buf_count_r) + (BUF_CNT_W + 1)'(s1_valid_r)
+                       + (BUF_CNT_W + 1)'(s2_valid_r);
+  assign o_ready     = !i_reloc_idx_valid && (in_flight < (BUF_CNT_W + 1)'(BUF_DEPTH));
+  assign lookup_take = i_valid && o_ready;
+
+  assign o_reloc_idx_ready = 1'b1;
+
+  assign perm_dom  = reloc_take ? i_reloc_idx_dom : i_req.dom;
+  assign perm_addr = reloc_take ? i_reloc_idx_addr : i_req.addr;
+
+  // A relocation clocks only the permutation of its own skew.
+  for (genvar s = 0; s < SKEWS; s++) begin : g_enable
+    assign perm_en0[s] = lookup_take || (reloc_take && (i_reloc_idx_skew == 1'(s)));
+    assign perm_en1[s] = s1_valid_r || (s1_reloc_r && (s1_skew_r == 1'(s)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s1_reloc_r <= 1'b0;
+      s2_reloc_r <= 1'b0;
+    end else begin
+      s1_valid_r <= lookup_take;
+      s2_valid_r <= s1_valid_r;
+      s1_reloc_r <= reloc_take;
+      s2_reloc_r <= s1_reloc_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lookup_take) begin
+      s1_req_r <= i_req;
+    end
+    if (s1_valid_r) begin
+      s2_req_r <= s1_req_r;
+    end
+    if (reloc_take) begin
+      s1_skew_r <= i_reloc_idx_skew;
+    end
+    if (s1_reloc_r) begin
+      s2_skew_r <= s1_skew_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output buffer
+  // ---------------------------------------------------------------------------
+
+  assign buf_empty = (buf_count_r == '0);
+  assign buf_pop   = !buf_empty && i_ready;
+  assign buf_push  = s2_valid_r && !(buf_empty && i_ready);
+
+  // The slot at the write pointer is always free while a lookup is in the
+  // second stage, so the data is written without waiting for the late ready.
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) begin
+      buf_r[buf_wr_r] <= '{req: s2_req_r, set: s2_set};
+    end
+  end
 
   always_comb begin
-    s1_valid_nxt   = s1_valid_r;
-    s2_valid_nxt   = s2_valid_r;
-    skid_valid_nxt = skid_valid_r && !i_ready;
-    if (advance) begin
-      s1_valid_nxt   = i_valid;
-      s2_valid_nxt   = s1_valid_r;
-      skid_valid_nxt = s2_valid_r && !i_ready;
+    buf_wr_nxt    = buf_wr_r;
+    buf_rd_nxt    = buf_rd_r;
+    buf_count_nxt = buf_count_r;
+    if (buf_push) begin
+      buf_wr_nxt = (buf_wr_r == BUF_LAST) ? '0 : buf_wr_r + 1'b1;
+    end
+    if (buf_pop) begin
+      buf_rd_nxt = (buf_rd_r == BUF_LAST) ? '0 : buf_rd_r + 1'b1;
+    end
+    if (buf_push && !buf_pop) begin
+      buf_count_nxt = buf_count_r + 1'b1;
+    end else if (buf_pop && !buf_push) begin
+      buf_count_nxt = buf_count_r - 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r   <= 1'b0;
-      s2_valid_r   <= 1'b0;
-      skid_valid_r <= 1'b0;
+      buf_wr_r    <= '0;
+      buf_rd_r    <= '0;
+      buf_count_r <= '0;
     end else begin
-      s1_valid_r   <= s1_valid_nxt;
-      s2_valid_r   <= s2_valid_nxt;
-      skid_valid_r <= skid_valid_nxt;
+      buf_wr_r    <= buf_wr_nxt;
+      buf_rd_r    <= buf_rd_nxt;
+      buf_count_r <= buf_count_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (advance && i_valid) begin
-      s1_req_r <= i_req;
-    end
-    if (advance && s1_valid_r) begin
-      s2_req_r <= s1_req_r;
-    end
-    if (advance) begin
-      skid_req_r <= s2_req_r;
-      skid_set_r <= s2_set;
+  // Read view padded to a power of two, so no read passes the array end
+  entry_t buf_view[2**BUF_PTR_W];
+
+  for (genvar i = 0; i < 2 ** BUF_PTR_W; i++) begin : g_buf_view
+    if (i < BUF_DEPTH) begin : g_used
+      assign buf_view[i] = buf_r[i];
+    end else begin : g_spare
+      assign buf_view[i] = '0;
     end
   end
 
-  assign o_ready = advance;
-  assign o_valid = skid_valid_r || s2_valid_r;
-  assign o_req   = skid_valid_r ? skid_req_r : s2_req_r;
-  assign o_set   = skid_valid_r ? skid_set_r : s2_set;
+  assign o_valid = !buf_empty || s2_valid_r;
+  assign o_req   = buf_empty ? s2_req_r : buf_view[buf_rd_r].req;
+  assign o_set   = buf_empty ? s2_set : buf_view[buf_rd_r].set;
 
   // ---------------------------------------------------------------------------
   // Index functions
   // ---------------------------------------------------------------------------
 
-  for (genvar s = 0; s < SKEWS; s++) begin : g_skew
-    // Only the low bits of the permutation select a set.
-    /* verilator lint_off UNUSEDSIGNAL */
-    addr_t index;
-    /* verilator lint_on UNUSEDSIGNAL */
+  // Only the low bits of the permutation select a set.
+  /* verilator lint_off UNUSEDSIGNAL */
+  addr_t [SKEWS-1:0] index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  for (genvar s = 0; s < SKEWS; s++) begin : g_skew
     dbl_perm u_perm (
       .i_clk  (i_clk),
-      .i_en0  (advance && i_valid),
-      .i_en1  (advance && s1_valid_r),
+      .i_en0  (perm_en0[s]),
+      .i_en1  (perm_en1[s]),
       .i_key  (active_r[s]),
-      .i_tweak(i_req.dom),
-      .i_data (i_req.addr),
-      .o_data (index)
+      .i_tweak(perm_dom),
+      .i_data (perm_addr),
+      .o_data (index[s])
     );
 
-    assign s2_set[s] = index[SET_W-1:0];
+    assign s2_set[s] = index[s][SET_W-1:0];
   end
+
+  assign o_reloc_set_valid = s2_reloc_r;
+  assign o_reloc_set       = s2_set[s2_skew_r];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -210,15 +311,32 @@ module dbl_idx
 
   a_swap_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    key_swap |-> !s1_valid_r && !s2_valid_r && !skid_valid_r && !i_valid)
+    key_swap |-> !s1_valid_r && !s2_valid_r && buf_empty && !i_valid
+                 && !s1_reloc_r && !s2_reloc_r && !i_reloc_idx_valid)
   else $error("dbl_idx: key swap with a request in flight");
 
-  a_skid_fill :
+  a_buf_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !skid_valid_r && s2_valid_r && !i_ready |=> skid_valid_r && (skid_req_r == $past(
-      s2_req_r
-  )))
-  else $error("dbl_idx: stalled output not parked in the skid register");
+    s2_valid_r |-> (buf_count_r < BUF_CNT_W'(BUF_DEPTH)))
+  else $error("dbl_idx: lookup reached the second stage with the buffer full");
+
+  a_reloc_keys :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reloc_idx_valid |-> keys_valid_r)
+  else $error("dbl_idx: relocation before a key set is active");
+
+  a_reloc_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reloc_idx_valid |-> !o_ready)
+  else $error("dbl_idx: lookup taken beside a relocation");
+
+  a_reloc_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_reloc_idx_valid && o_reloc_idx_ready |-> ##2 o_reloc_set_valid)
+  else $error("dbl_idx: relocation set not returned after two cycles");
+
+  a_reloc_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_reloc_set_valid |-> $past(i_reloc_idx_valid, 2))
+  else $error("dbl_idx: relocation set without a request");
 
   a_key_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

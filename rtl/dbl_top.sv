@@ -122,6 +122,23 @@ module dbl_top
   req_t                             idx_req;
   set_t [SKEWS-1:0]                 idx_set;
 
+  // Relocation index pass
+  logic                             reloc_idx_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             reloc_idx_ready;
+  logic                             reloc_set_valid;
+  set_t                             reloc_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             reloc_idx_skew;
+  addr_t                            reloc_idx_addr;
+  dom_t                             reloc_idx_dom;
+
+  // Relocation engine not merged yet
+  assign reloc_idx_valid = 1'b0;
+  assign reloc_idx_skew  = 1'b0;
+  assign reloc_idx_addr  = '0;
+  assign reloc_idx_dom   = '0;
+
   // Replays and credits
   logic                             replay_valid;
   logic                             replay_ready;
@@ -285,6 +302,13 @@ module dbl_top
     .i_ready            (idx_ready),
     .o_req              (idx_req),
     .o_set              (idx_set),
+    .i_reloc_idx_valid  (reloc_idx_valid),
+    .o_reloc_idx_ready  (reloc_idx_ready),
+    .i_reloc_idx_skew   (reloc_idx_skew),
+    .i_reloc_idx_addr   (reloc_idx_addr),
+    .i_reloc_idx_dom    (reloc_idx_dom),
+    .o_reloc_set_valid  (reloc_set_valid),
+    .o_reloc_set        (reloc_set),
     .i_key_wr           (key_wr),
     .i_key_word         (key_word),
     .i_key_data         (key_data),
