@@ -71,6 +71,9 @@ module dbl_perm_tb;
   logic        shadow_committed;
   key_t        gen_key;
   logic        gen_reseed;
+  logic        reloc_idx_ready;
+  logic        reloc_set_valid;
+  set_t        reloc_set;
 
   dbl_idx u_idx (
     .i_clk             (clk),
@@ -82,6 +85,13 @@ module dbl_perm_tb;
     .i_ready           (idx_out_ready),
     .o_req             (idx_out_req),
     .o_set             (idx_out_set),
+    .i_reloc_idx_valid (1'b0),
+    .o_reloc_idx_ready (reloc_idx_ready),
+    .i_reloc_idx_skew  (1'b0),
+    .i_reloc_idx_addr  ('0),
+    .i_reloc_idx_dom   ('0),
+    .o_reloc_set_valid (reloc_set_valid),
+    .o_reloc_set       (reloc_set),
     .i_key_wr          (key_wr),
     .i_key_word        (key_word),
     .i_key_data        (key_data),
