@@ -112,6 +112,73 @@ A request transferred in cycle ``t`` returns ``o_reloc_set_valid`` and its set
 in cycle ``t + 2``, whatever the state of the lookup path, so results come back
 in request order. Only the permutation of the requested skew is clocked.
 
+3.1 Key refresh sequencer
+-------------------------
+
+``dbl_idx_refresh`` runs the key refresh of the interface specification
+(section 6.4) and drives the refresh swap of the key store in ``dbl_idx``. A
+request is a ``i_refresh_cmd`` pulse or the rising edge of a registered
+threshold compare, which is true while ``i_conflict_threshold`` is not zero
+and ``i_conflict_count`` is at or above it. Only the rising edge starts a
+refresh, because the count is cleared some cycles after
+``o_conflict_clear`` and a level would start a second refresh. A request
+outside ``S_IDLE`` is dropped. The table below gives the states in order.
+
+================  ===============================================  ==========================================
+State             Action                                           Exit condition
+================  ===============================================  ==========================================
+``S_IDLE``        None                                             Request
+``S_CLEAR``       ``o_refresh_busy``                               ``i_clear_done``
+``S_KEY``         ``o_key_request``                                Shadow set committed
+``S_STOP``        ``o_adm_stop`` raised                            Next cycle
+``S_DRAIN``       Wait for admission to settle                     ``i_ingress_idle``
+``S_WALK_START``  Wait for a running walk, then ``o_walk_all``     ``i_walk_busy`` low
+``S_WALK_RISE``   Wait for the walk to be seen                     ``i_walk_busy`` high
+``S_WALK``        Wait for the walk to end                         ``i_walk_busy`` low
+``S_WBB``         Wait for the write-back buffer                   ``i_wbb_empty``
+``S_SWAP``        Key swap and ``o_conflict_clear`` pulse          Shadow set committed
+``S_DONE``        ``o_events.refresh`` pulse, ``o_gen_reseed``     Next cycle
+================  ===============================================  ==========================================
+
+``o_refresh_busy`` is high in every state but ``S_IDLE``, and ``o_adm_stop``
+from ``S_STOP`` to ``S_DONE``. Both fall together in the cycle after
+``S_DONE``. A shadow key word written after ``S_KEY`` clears the committed
+flag, and ``S_SWAP`` then waits for the next commit with ``o_key_request``
+high. Every exit condition carries an assertion, and reset returns the
+sequencer to ``S_IDLE`` from any state.
+
+The neighbouring units must keep these rules, so that no step is passed on a
+flag that is one cycle early:
+
+* Admission makes no grant in a cycle after the first cycle of
+  ``o_adm_stop``, and ``i_ingress_idle`` is low from the cycle after any
+  grant. ``S_STOP`` gives that one cycle.
+* The walker raises ``i_walk_busy`` within four cycles of ``o_walk_all`` and
+  holds it until every operation of the walk has completed. The sequencer
+  waits to see it high before it waits for it to fall.
+* Every write-back of the walk has set ``i_wbb_empty`` low by the cycle in
+  which ``i_walk_busy`` falls.
+
+The table below gives the refresh ports of ``dbl_idx``.
+
+==========================  ========  ===  =========================================
+Port                        Width     Dir  Description
+==========================  ========  ===  =========================================
+``i_clear_done``            1         in   RAM clear has ended
+``i_refresh_cmd``           1         in   ``COMMAND.REFRESH`` written, pulse
+``i_conflict_threshold``    CNT_W     in   ``CONFLICT_THRESHOLD``, zero disables
+``i_conflict_count``        CNT_W     in   ``CNT_CONFLICTS``
+``i_ingress_idle``          1         in   Admission and trackers idle
+``i_walk_busy``             1         in   ``STATUS.WALK_BUSY``
+``i_wbb_empty``             1         in   No write-back buffer entry in use
+``o_refresh_busy``          1         out  ``STATUS.REFRESH_BUSY``
+``o_key_request``           1         out  Sets ``IRQ_STATUS.KEY_REQUEST``
+``o_adm_stop``              1         out  No new request is granted
+``o_walk_all``              1         out  Walk all regions, pulse
+``o_conflict_clear``        1         out  Clear ``CNT_CONFLICTS``, pulse at the swap
+``o_events``                events_t  out  ``refresh`` bit only
+==========================  ========  ===  =========================================
+
 4. Tag Stage and Decision
 =========================
 

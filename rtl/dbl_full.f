@@ -9,6 +9,7 @@ rtl/dbl_ingress_credit.sv
 rtl/dbl_ingress_arb.sv
 rtl/dbl_ingress_out.sv
 rtl/dbl_ingress.sv
+rtl/dbl_idx_refresh.sv
 rtl/dbl_idx.sv
 rtl/dbl_tag_ram.sv
 rtl/dbl_tag_cmp.sv

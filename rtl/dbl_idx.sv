@@ -39,7 +39,22 @@ module dbl_idx
 
   // Generator key
   output key_t                   o_gen_key,
-  output logic                   o_gen_reseed
+  output logic                   o_gen_reseed,
+
+  // Key refresh
+  input  logic                   i_clear_done,
+  input  logic                   i_refresh_cmd,
+  input  logic [CNT_W-1:0]       i_conflict_threshold,
+  input  logic [CNT_W-1:0]       i_conflict_count,
+  input  logic                   i_ingress_idle,
+  input  logic                   i_walk_busy,
+  input  logic                   i_wbb_empty,
+  output logic                   o_refresh_busy,
+  output logic                   o_key_request,
+  output logic                   o_adm_stop,
+  output logic                   o_walk_all,
+  output logic                   o_conflict_clear,
+  output events_t                o_events
 );
 
   localparam int unsigned KEYS      = 3;
@@ -61,9 +76,10 @@ module dbl_idx
   logic            committed_nxt;
   logic            reseed_r;
   logic            key_swap;
+  logic            refresh_swap;
 
-  // Swap at commit while no set is active. A refresh swap joins this term.
-  assign key_swap = i_key_commit && !keys_valid_r;
+  // Swap at commit while no set is active, or at the refresh swap step
+  assign key_swap = (i_key_commit && !keys_valid_r) || refresh_swap;
 
   always_comb begin
     shadow_nxt     = shadow_r;
@@ -112,6 +128,37 @@ module dbl_idx
   assign o_shadow_committed = committed_r;
   assign o_gen_key          = active_r[KEY_GEN];
   assign o_gen_reseed       = reseed_r;
+
+  // ---------------------------------------------------------------------------
+  // Key refresh
+  // ---------------------------------------------------------------------------
+
+  logic refresh_done;
+
+  dbl_idx_refresh u_refresh (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_clear_done        (i_clear_done),
+    .i_refresh_cmd       (i_refresh_cmd),
+    .i_conflict_threshold(i_conflict_threshold),
+    .i_conflict_count    (i_conflict_count),
+    .i_shadow_committed  (committed_r),
+    .o_swap              (refresh_swap),
+    .o_adm_stop          (o_adm_stop),
+    .i_ingress_idle      (i_ingress_idle),
+    .o_walk_all          (o_walk_all),
+    .i_walk_busy         (i_walk_busy),
+    .i_wbb_empty         (i_wbb_empty),
+    .o_refresh_busy      (o_refresh_busy),
+    .o_key_request       (o_key_request),
+    .o_conflict_clear    (o_conflict_clear),
+    .o_refresh_done      (refresh_done)
+  );
+
+  always_comb begin
+    o_events         = '0;
+    o_events.refresh = refresh_done;
+  end
 
   // ---------------------------------------------------------------------------
   // Pipeline control
