@@ -96,11 +96,11 @@ module dbl_top
   waycnt_t                          usable_ways;
   logic                             tie_skew1;
 
-  // Read by the relocation engine and the refresh sequencer, not built yet
+  // Read by the relocation engine, not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0]                       reloc_attempts;
-  logic [CNT_W-1:0]                 conflict_threshold;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [CNT_W-1:0]                 conflict_threshold;
 
   // Keys
   logic                             key_wr;
@@ -132,6 +132,34 @@ module dbl_top
   logic                             reloc_idx_skew;
   addr_t                            reloc_idx_addr;
   dom_t                             reloc_idx_dom;
+
+  // Key refresh
+  logic                             refresh_cmd;
+  logic [CNT_W-1:0]                 conflict_count;
+  logic                             ingress_idle;
+  logic                             walk_busy;
+  logic                             wbb_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             refresh_busy;
+  logic                             key_request;
+  logic                             adm_stop;
+  logic                             walk_all;
+  logic                             conflict_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+  events_t                          idx_events;
+
+  // Walker and registers not merged yet
+  assign refresh_cmd    = 1'b0;
+  assign walk_busy      = 1'b0;
+
+  // Admission idle flag not merged yet
+  assign ingress_idle   = 1'b1;
+
+  // Write-back buffer flag not merged yet
+  assign wbb_empty      = 1'b1;
+
+  // Conflict counter not merged yet
+  assign conflict_count = '0;
 
   // Relocation engine not merged yet
   assign reloc_idx_valid = 1'b0;
@@ -243,7 +271,7 @@ module dbl_top
 
   assign clear_done = tag_clear_done & repl_clear_done;
   assign enable     = clear_done & keys_valid;
-  assign events     = tag_events | repl_events | mshr_events;
+  assign events     = tag_events | repl_events | mshr_events | idx_events;
 
   // ---------------------------------------------------------------------------
   // Admission
@@ -316,7 +344,20 @@ module dbl_top
     .o_keys_valid       (keys_valid),
     .o_shadow_committed (shadow_committed),
     .o_gen_key          (gen_key),
-    .o_gen_reseed       (gen_reseed)
+    .o_gen_reseed       (gen_reseed),
+    .i_clear_done       (clear_done),
+    .i_refresh_cmd      (refresh_cmd),
+    .i_conflict_threshold (conflict_threshold),
+    .i_conflict_count   (conflict_count),
+    .i_ingress_idle     (ingress_idle),
+    .i_walk_busy        (walk_busy),
+    .i_wbb_empty        (wbb_empty),
+    .o_refresh_busy     (refresh_busy),
+    .o_key_request      (key_request),
+    .o_adm_stop         (adm_stop),
+    .o_walk_all         (walk_all),
+    .o_conflict_clear   (conflict_clear),
+    .o_events           (idx_events)
   );
 
   // ---------------------------------------------------------------------------
