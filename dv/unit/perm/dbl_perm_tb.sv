@@ -74,6 +74,12 @@ module dbl_perm_tb;
   logic        reloc_idx_ready;
   logic        reloc_set_valid;
   set_t        reloc_set;
+  logic        refresh_busy;
+  logic        key_request;
+  logic        adm_stop;
+  logic        walk_all;
+  logic        conflict_clear;
+  events_t     idx_events;
 
   dbl_idx u_idx (
     .i_clk             (clk),
@@ -99,7 +105,20 @@ module dbl_perm_tb;
     .o_keys_valid      (keys_valid),
     .o_shadow_committed(shadow_committed),
     .o_gen_key         (gen_key),
-    .o_gen_reseed      (gen_reseed)
+    .o_gen_reseed      (gen_reseed),
+    .i_clear_done      (1'b1),
+    .i_refresh_cmd     (1'b0),
+    .i_conflict_threshold('0),
+    .i_conflict_count  ('0),
+    .i_ingress_idle    (1'b1),
+    .i_walk_busy       (1'b0),
+    .i_wbb_empty       (1'b1),
+    .o_refresh_busy    (refresh_busy),
+    .o_key_request     (key_request),
+    .o_adm_stop        (adm_stop),
+    .o_walk_all        (walk_all),
+    .o_conflict_clear  (conflict_clear),
+    .o_events          (idx_events)
   );
 
   // ---------------------------------------------------------------------------
