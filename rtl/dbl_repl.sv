@@ -21,6 +21,7 @@ module dbl_repl
   output fptr_t                            o_draw_next_fptr,
   output logic                             o_draw_next_tie,
   output logic                             o_draw_next_locked,
+  output logic [15:0]                      o_draw_scale,
 
   // Configuration and keys
   input  bitmap_t [PARTITIONS-1:0]         i_part_bitmap,
@@ -41,6 +42,27 @@ module dbl_repl
   output logic                             o_rel_ready,
   input  fptr_t                            i_rel_fptr,
   output logic                             o_rel_done,
+
+  // Region walker lookup, answered in request order
+  input  logic                             i_walk_rd_valid,
+  output logic                             o_walk_rd_ready,
+  input  fptr_t                            i_walk_rd_fptr,
+  output logic                             o_walk_rsp_valid,
+  output logic                             o_walk_rsp_line,
+  output addr_t                            o_walk_rsp_addr,
+  output dom_t                             o_walk_rsp_dom,
+
+  // Relocation move and hold
+  input  logic                             i_hold,
+  output logic                             o_quiet,
+  input  logic                             i_move_valid,
+  output logic                             o_move_ready,
+  input  fptr_t                            i_move_fptr,
+  input  rptr_t                            i_move_from,
+  input  rptr_t                            i_move_to,
+  input  addr_t                            i_move_addr,
+  input  dom_t                             i_move_dom,
+  output logic                             o_move_done,
 
   // Tag maintenance
   output maint_op_t [1:0]                  o_maint,
@@ -64,6 +86,16 @@ module dbl_repl
   output logic                             o_dcmd_valid,
   input  logic                             i_dcmd_ready,
   output dcmd_t                            o_dcmd,
+
+  // Conflict counters
+  input  logic                             i_conflict_valid,
+  input  dom_t                             i_conflict_dom,
+  input  logic                             i_conflict_clear,
+  output logic [CNT_W-1:0]                 o_conflict_count,
+  input  logic                             i_dom_cnt_rd_valid,
+  input  dom_t                             i_dom_cnt_rd_dom,
+  output logic                             o_dom_cnt_rsp_valid,
+  output logic [CNT_W-1:0]                 o_dom_cnt_rsp_data,
 
   // Status and events
   output logic                             o_clear_done,
@@ -101,7 +133,22 @@ module dbl_repl
     logic mark;
     logic meta_clear;
     logic release_done;
+    logic walk_rsp;
   } jobs_t;
+
+  // Sources of the issue stage
+  typedef enum logic [1:0] {
+    SRC_CMD     = 2'd0,
+    SRC_RELEASE = 2'd1,
+    SRC_WALK    = 2'd2
+  } src_e;
+
+  // Walker lookup or relocation move riding on a release-shaped command
+  typedef struct packed {
+    logic  walk;
+    logic  move;
+    rptr_t from;
+  } extra_t;
 
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
   typedef logic [META_BANK_W-1:0] bank_t;
@@ -150,6 +197,7 @@ module dbl_repl
       .o_draw_next_fptr  (o_draw_next_fptr),
       .o_draw_next_tie   (o_draw_next_tie),
       .o_draw_next_locked(o_draw_next_locked),
+      .o_draw_scale (o_draw_scale),
       .i_part_bitmap(i_part_bitmap),
       .i_gen_key    (i_gen_key),
       .i_gen_reseed (i_gen_reseed),
@@ -251,6 +299,127 @@ module dbl_repl
   end
 
   // ---------------------------------------------------------------------------
+  // Conflict counters
+  // ---------------------------------------------------------------------------
+
+  typedef logic [CNT_W-1:0] count_t;
+
+  logic        [DOMAINS-1:0]   count_valid_r;
+  logic                        count_known_r;
+  count_t                      conflict_count_r;
+  logic                        event_wait_r;
+  dom_t                        event_dom_r;
+  logic                        count_rd_en;
+  dom_t                        count_rd_dom;
+  logic                        count_rd_event;
+  logic                        count_rd_valid_r;
+  logic                        count_rd_event_r;
+  dom_t                        count_rd_dom_r;
+  logic                        count_fwd_r;
+  count_t                      count_fwd_data_r;
+  count_t                      count_rd_data;
+  count_t                      count_now;
+  logic                        count_wr_en;
+  dom_t                        count_wr_dom;
+  count_t                      count_wr_data;
+  logic                        count_rsp_valid_r;
+  count_t                      count_rsp_data_r;
+
+  // Global count since the last key swap
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      conflict_count_r <= '0;
+    end else if (i_conflict_clear) begin
+      conflict_count_r <= '0;
+    end else if (i_conflict_valid) begin
+      conflict_count_r <= conflict_count_r + 1'b1;
+    end
+  end
+
+  assign o_conflict_count = conflict_count_r;
+
+  // Per-domain counts. A word counts only once its valid bit is set, and
+  // reset clears the 256 bits, so the RAM needs no clear cycles of its own.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_valid_r <= '0;
+    end else if (count_wr_en) begin
+      count_valid_r[count_wr_dom] <= 1'b1;
+    end
+  end
+
+  // A register read goes ahead of an increment, which waits one cycle in its
+  // register. Conflict events are several cycles apart, so one register is
+  // enough.
+  assign count_rd_event = !i_dom_cnt_rd_valid && event_wait_r;
+  assign count_rd_en    = i_dom_cnt_rd_valid || event_wait_r;
+  assign count_rd_dom   = i_dom_cnt_rd_valid ? i_dom_cnt_rd_dom : event_dom_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_wait_r     <= 1'b0;
+      count_rd_valid_r <= 1'b0;
+      count_rd_event_r <= 1'b0;
+      count_fwd_r      <= 1'b0;
+    end else begin
+      event_wait_r     <= i_conflict_valid || (event_wait_r && !count_rd_event);
+      count_rd_valid_r <= count_rd_en;
+      count_rd_event_r <= count_rd_event;
+      count_fwd_r      <= count_wr_en && count_rd_en && (count_wr_dom == count_rd_dom);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_conflict_valid) event_dom_r <= i_conflict_dom;
+    if (count_rd_en) begin
+      count_rd_dom_r <= count_rd_dom;
+      count_known_r  <= count_valid_r[count_rd_dom];
+    end
+    count_fwd_data_r <= count_wr_data;
+  end
+
+  // A write in the cycle of the read is taken from its data, because the
+  // RAM returns the old word then.
+  assign count_now = count_fwd_r ? count_fwd_data_r : (count_known_r ? count_rd_data : '0);
+
+  always_comb begin
+    count_wr_en   = count_rd_valid_r && count_rd_event_r;
+    count_wr_dom  = count_rd_dom_r;
+    count_wr_data = count_now + 1'b1;
+    if (!i_rst_n) count_wr_en = 1'b0;
+  end
+
+  dbl_ram_2p #(
+      .DEPTH(DOMAINS),
+      .WIDTH(CNT_W)
+  ) u_dom_count (
+      .i_clk    (i_clk),
+      .i_wr_en  (count_wr_en),
+      .i_wr_addr(count_wr_dom),
+      .i_wr_data(count_wr_data),
+      .i_rd_en  (count_rd_en && i_rst_n),
+      .i_rd_addr(count_rd_dom),
+      .o_rd_data(count_rd_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_rsp_valid_r <= 1'b0;
+    end else begin
+      count_rsp_valid_r <= count_rd_valid_r && !count_rd_event_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (count_rd_valid_r && !count_rd_event_r) begin
+      count_rsp_data_r <= count_now;
+    end
+  end
+
+  assign o_dom_cnt_rsp_valid = count_rsp_valid_r;
+  assign o_dom_cnt_rsp_data  = count_rsp_data_r;
+
+  // ---------------------------------------------------------------------------
   // Command queue and issue
   // ---------------------------------------------------------------------------
 
@@ -261,14 +430,21 @@ module dbl_repl
   rcmd_t                   cmd_head;
   logic  [CMD_COUNT_W-1:0] cmd_count;
   rcmd_t                   release_cmd;
+  rcmd_t                   walk_cmd;
+  rcmd_t                   move_cmd;
 
+  logic  [            2:0] src_req;
+  src_e                    src_pick;
+  src_e                    last_src_r;
+  src_e                    last_src_nxt;
   logic                    issue_valid;
   logic                    issue_release;
+  logic                    issue_walk;
+  logic                    issue_move;
   logic                    issue_fire;
   logic                    issue_conflict;
   rcmd_t                   issue_cmd;
-  logic                    last_release_r;
-  logic                    last_release_nxt;
+  extra_t                  issue_extra;
 
   logic                    read_valid_r;
   logic                    read_valid_nxt;
@@ -277,6 +453,8 @@ module dbl_repl
   logic                    read_hit_write;
   rcmd_t                   read_cmd_r;
   rcmd_t                   read_cmd_nxt;
+  extra_t                  read_extra_r;
+  extra_t                  read_extra_nxt;
   word_t                   read_word_fwd;
   meta_t                   read_meta_fwd;
   logic                    read_move;
@@ -307,18 +485,63 @@ module dbl_repl
     release_cmd      = '0;
     release_cmd.kind = RC_RELEASE;
     release_cmd.fptr = i_rel_fptr;
+
+    walk_cmd         = '0;
+    walk_cmd.kind    = RC_RELEASE;
+    walk_cmd.fptr    = i_walk_rd_fptr;
+
+    move_cmd         = '0;
+    move_cmd.kind    = RC_RELEASE;
+    move_cmd.fptr    = i_move_fptr;
+    move_cmd.rptr    = i_move_to;
+    move_cmd.addr    = i_move_addr;
+    move_cmd.dom     = i_move_dom;
   end
 
-  // Releases and decision commands alternate when both wait.
-  assign issue_valid = clear_done_r && (!cmd_empty || i_rel_valid);
-  assign issue_release = i_rel_valid && (cmd_empty || !last_release_r);
-  assign issue_cmd = issue_release ? release_cmd : cmd_head;
+  // Decision commands, releases and walker lookups take turns. A relocation
+  // move waits for the commands ahead of it, and the hold keeps releases and
+  // lookups off the tags while the relocation reads them.
+  assign src_req[SRC_CMD]     = !cmd_empty;
+  assign src_req[SRC_RELEASE] = i_rel_valid && !i_hold;
+  assign src_req[SRC_WALK]    = i_walk_rd_valid && !i_hold;
+
+  always_comb begin
+    src_pick = SRC_CMD;
+    for (int k = 3; k >= 1; k--) begin
+      logic [1:0] src;
+      src = 2'((32'(last_src_r) + k) % 3);
+      if (src_req[src]) src_pick = src_e'(src);
+    end
+  end
+
+  assign issue_move    = i_move_valid && cmd_empty;
+  assign issue_valid   = clear_done_r && ((|src_req) || issue_move);
+  assign issue_release = !issue_move && (src_pick == SRC_RELEASE);
+  assign issue_walk    = !issue_move && (src_pick == SRC_WALK);
+
+  always_comb begin
+    issue_cmd   = cmd_head;
+    issue_extra = '0;
+    if (issue_move) begin
+      issue_cmd        = move_cmd;
+      issue_extra.move = 1'b1;
+      issue_extra.from = i_move_from;
+    end else if (issue_release) begin
+      issue_cmd = release_cmd;
+    end else if (issue_walk) begin
+      issue_cmd        = walk_cmd;
+      issue_extra.walk = 1'b1;
+    end
+  end
+
   assign read_move = read_valid_r && (!exec_valid_r || exec_done);
   assign issue_conflict = meta_write && same_word(meta_write_fptr, issue_cmd.fptr);
   assign issue_fire = issue_valid && (!read_valid_r || read_move) && !issue_conflict;
 
-  assign cmd_pop = issue_fire && !issue_release;
+  assign cmd_pop = issue_fire && !issue_move && (src_pick == SRC_CMD);
   assign o_rel_ready = issue_fire && issue_release;
+  assign o_walk_rd_ready = issue_fire && issue_walk;
+  assign o_move_ready = issue_fire && issue_move;
   assign meta_read = issue_fire;
   assign meta_read_fptr = issue_cmd.fptr;
 
@@ -340,7 +563,8 @@ module dbl_repl
     read_valid_nxt   = read_valid_r;
     read_fwd_nxt     = read_fwd_r || (read_valid_r && read_hit_write);
     read_cmd_nxt     = read_cmd_r;
-    last_release_nxt = last_release_r;
+    read_extra_nxt   = read_extra_r;
+    last_src_nxt     = last_src_r;
     if (read_move) begin
       read_valid_nxt = 1'b0;
       read_fwd_nxt   = 1'b0;
@@ -349,7 +573,8 @@ module dbl_repl
       read_valid_nxt   = 1'b1;
       read_fwd_nxt     = 1'b0;
       read_cmd_nxt     = issue_cmd;
-      last_release_nxt = issue_release;
+      read_extra_nxt   = issue_extra;
+      if (!issue_move) last_src_nxt = src_pick;
     end
   end
 
@@ -357,11 +582,13 @@ module dbl_repl
     if (!i_rst_n) begin
       read_valid_r   <= 1'b0;
       read_fwd_r     <= 1'b0;
-      last_release_r <= 1'b0;
+      read_extra_r   <= '0;
+      last_src_r     <= SRC_CMD;
     end else begin
       read_valid_r   <= read_valid_nxt;
       read_fwd_r     <= read_fwd_nxt;
-      last_release_r <= last_release_nxt;
+      read_extra_r   <= read_extra_nxt;
+      last_src_r     <= last_src_nxt;
     end
   end
 
@@ -428,6 +655,16 @@ module dbl_repl
   logic                         wbb_fire;
   logic                         rel_done_r;
   logic                         rel_done_nxt;
+  logic                         move_done_r;
+  logic                         move_done_nxt;
+  logic                         move_match;
+  logic                         exec_walk_r;
+  logic                         exec_move_r;
+  logic                         walk_answer;
+  logic                         walk_rsp_valid_r;
+  logic                         walk_rsp_line_r;
+  addr_t                        walk_rsp_addr_r;
+  dom_t                         walk_rsp_dom_r;
   events_t                      events_r;
   events_t                      events_nxt;
 
@@ -456,7 +693,20 @@ module dbl_repl
       default: begin
       end
     endcase
+
+    // A move is dropped when a release took the entry after the pick
+    if (read_extra_r.walk) begin
+      load_jobs          = '0;
+      load_jobs.tag_read = read_meta_fwd.valid;
+      load_jobs.walk_rsp = 1'b1;
+    end else if (read_extra_r.move) begin
+      load_jobs            = '0;
+      load_jobs.tag_victim = move_match;
+      load_jobs.tag_new    = move_match;
+    end
   end
+
+  assign move_match = read_meta_fwd.valid && (read_meta_fwd.rptr == read_extra_r.from);
 
   // Metadata write in the first cycle of every command
   // A release of a valid entry clears it only in the cycle its tag write is
@@ -464,13 +714,16 @@ module dbl_repl
   // nor pointed back at by its entry.
   assign meta_clear_now  = exec_valid_r && exec_jobs_r.meta_clear && !exec_jobs_r.tag_victim
                          && maint_r[0].valid && i_maint_ready;
-  assign meta_write      = (exec_valid_r && exec_first_r && !exec_jobs_r.meta_clear)
-                         || meta_clear_now;
+  assign meta_write      = (exec_valid_r && exec_first_r && !exec_jobs_r.meta_clear
+                            && !exec_walk_r) || meta_clear_now;
   assign meta_write_fptr = exec_cmd_r.fptr;
 
   always_comb begin
     meta_write_data = '0;
-    case (exec_cmd_r.kind)
+    if (exec_move_r) begin
+      meta_write_data = exec_meta_r;
+      if (exec_jobs_r.tag_new) meta_write_data.rptr = exec_cmd_r.rptr;
+    end else case (exec_cmd_r.kind)
       RC_INSTALL: begin
         meta_write_data.valid = 1'b1;
         meta_write_data.dirty = exec_cmd_r.dirty;
@@ -498,7 +751,7 @@ module dbl_repl
 
   always_comb begin
     new_tag = '0;
-    if (exec_cmd_r.kind == RC_INSTALL) begin
+    if ((exec_cmd_r.kind == RC_INSTALL) || exec_move_r) begin
       new_tag.valid = 1'b1;
       new_tag.dom   = exec_cmd_r.dom;
       new_tag.addr  = exec_cmd_r.addr;
@@ -591,6 +844,31 @@ module dbl_repl
 
   assign victim_tag = i_maint_rdata;
 
+  // Walker answer, from the tag read when the entry holds a line
+  assign walk_answer = exec_valid_r && exec_jobs_r.walk_rsp && !exec_jobs_r.tag_read
+                     && (!exec_meta_r.valid || rdata_due_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_rsp_valid_r <= 1'b0;
+    end else begin
+      walk_rsp_valid_r <= walk_answer;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_answer) begin
+      walk_rsp_line_r <= exec_meta_r.valid;
+      walk_rsp_addr_r <= exec_meta_r.valid ? victim_tag.addr : '0;
+      walk_rsp_dom_r  <= exec_meta_r.valid ? victim_tag.dom : '0;
+    end
+  end
+
+  assign o_walk_rsp_valid = walk_rsp_valid_r;
+  assign o_walk_rsp_line  = walk_rsp_line_r;
+  assign o_walk_rsp_addr  = walk_rsp_addr_r;
+  assign o_walk_rsp_dom   = walk_rsp_dom_r;
+
   // Stage state
   always_comb begin
     exec_jobs_nxt    = exec_jobs_left;
@@ -612,6 +890,9 @@ module dbl_repl
     end
     if (meta_clear_now) begin
       exec_jobs_nxt.meta_clear = 1'b0;
+    end
+    if (walk_answer) begin
+      exec_jobs_nxt.walk_rsp = 1'b0;
     end
   end
 
@@ -689,6 +970,7 @@ module dbl_repl
 
   assign exec_evict   = read_move && (read_cmd_r.kind == RC_INSTALL) && read_meta_fwd.valid;
   assign rel_done_nxt = exec_done && exec_jobs_r.release_done;
+  assign move_done_nxt = exec_done && exec_move_r;
 
   always_comb begin
     events_nxt              = '0;
@@ -700,6 +982,8 @@ module dbl_repl
     if (!i_rst_n) begin
       exec_valid_r   <= 1'b0;
       exec_first_r   <= 1'b0;
+      exec_walk_r    <= 1'b0;
+      exec_move_r    <= 1'b0;
       exec_jobs_r    <= '0;
       exec_retired_r <= 1'b0;
       exec_addr_ok_r <= 1'b0;
@@ -707,10 +991,15 @@ module dbl_repl
       maint_r        <= '0;
       maint_retire_r <= 1'b0;
       rel_done_r     <= 1'b0;
+      move_done_r    <= 1'b0;
       events_r       <= '0;
     end else begin
       exec_valid_r   <= exec_valid_nxt;
       exec_first_r   <= exec_first_nxt;
+      if (read_move) begin
+        exec_walk_r <= read_extra_r.walk;
+        exec_move_r <= read_extra_r.move;
+      end
       exec_jobs_r    <= read_move ? load_jobs : exec_jobs_nxt;
       exec_retired_r <= read_move ? 1'b0 : exec_retired_nxt;
       exec_addr_ok_r <= read_move ? (read_cmd_r.kind == RC_INVALIDATE) : exec_addr_ok_nxt;
@@ -718,6 +1007,7 @@ module dbl_repl
       maint_r        <= maint_nxt;
       maint_retire_r <= maint_retire_nxt;
       rel_done_r     <= rel_done_nxt;
+      move_done_r    <= move_done_nxt;
       events_r       <= events_nxt;
     end
   end
@@ -738,6 +1028,8 @@ module dbl_repl
   assign o_maint        = maint_r;
   assign o_maint_retire = maint_retire_r && i_maint_ready;
   assign o_rel_done     = rel_done_r;
+  assign o_move_done    = move_done_r;
+  assign o_quiet        = cmd_empty && !read_valid_r && !exec_valid_r && !maint_busy;
   assign o_events       = events_r;
 
   // ---------------------------------------------------------------------------
@@ -889,10 +1181,38 @@ module dbl_repl
 
   a_release_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    meta_write && (exec_cmd_r.kind == RC_RELEASE) && exec_meta_r.valid |->
+    meta_write && (exec_cmd_r.kind == RC_RELEASE) && !exec_move_r && exec_meta_r.valid |->
     o_maint[0].valid && o_maint[0].write && !o_maint[0].wdata.valid && i_maint_ready
     && (o_maint[0].loc == exec_meta_r.rptr))
   else $error("dbl_repl: released entry cleared before its tag write");
+
+  a_event_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_conflict_valid |-> !event_wait_r || count_rd_event)
+  else $error("dbl_repl: conflict event while the last one waits for its increment");
+
+  a_walk_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_rd_valid && !o_walk_rd_ready |=> i_walk_rd_valid && $stable(
+      i_walk_rd_fptr
+  ))
+  else $error("dbl_repl: walker lookup dropped or changed while stalled");
+
+  a_move_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_move_valid && !o_move_ready |=> i_move_valid && $stable(
+      {i_move_fptr, i_move_from, i_move_to, i_move_addr, i_move_dom}
+  ))
+  else $error("dbl_repl: relocation move dropped or changed while stalled");
+
+  a_move_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_move_valid |-> i_hold)
+  else $error("dbl_repl: relocation move without the hold");
+
+  a_move_skew :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_move_valid |-> (i_move_from.skew != i_move_to.skew))
+  else $error("dbl_repl: relocation move within one skew");
 
   seq_t resolved_last_r;
 

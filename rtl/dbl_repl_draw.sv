@@ -21,6 +21,7 @@ module dbl_repl_draw
   output fptr_t                    o_draw_next_fptr,
   output logic                     o_draw_next_tie,
   output logic                     o_draw_next_locked,
+  output logic [15:0]              o_draw_scale,
 
   // Configuration and key
   input  bitmap_t [PARTITIONS-1:0] i_part_bitmap,
@@ -280,6 +281,7 @@ module dbl_repl_draw
   assign o_draw_next_tie    = cand_tie[1];
   assign o_draw_next_locked = cand_locked[1];
   assign o_draw_empty       = (i_part_bitmap[i_draw_part] == '0);
+  assign o_draw_scale       = gen_queue_r[0][SCALE_W:1];
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -64,6 +64,23 @@ module dbl_repl_tb;
   dcmd_t                      dcmd;
   logic                       clear_done;
   events_t                    events;
+  logic                       walk_rd_valid;
+  logic                       walk_rd_ready;
+  fptr_t                      walk_rd_fptr;
+  logic                       walk_rsp_valid;
+  logic                       walk_rsp_line;
+  addr_t                      walk_rsp_addr;
+  dom_t                       walk_rsp_dom;
+  logic                       hold;
+  logic                       quiet;
+  logic                       move_valid;
+  logic                       move_ready;
+  fptr_t                      move_fptr;
+  rptr_t                      move_from;
+  rptr_t                      move_to;
+  addr_t                      move_addr;
+  dom_t                       move_dom;
+  logic                       move_done;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -90,6 +107,23 @@ module dbl_repl_tb;
       .o_rel_ready      (rel_ready),
       .i_rel_fptr       (rel_fptr),
       .o_rel_done       (rel_done),
+      .i_walk_rd_valid  (walk_rd_valid),
+      .o_walk_rd_ready  (walk_rd_ready),
+      .i_walk_rd_fptr   (walk_rd_fptr),
+      .o_walk_rsp_valid (walk_rsp_valid),
+      .o_walk_rsp_line  (walk_rsp_line),
+      .o_walk_rsp_addr  (walk_rsp_addr),
+      .o_walk_rsp_dom   (walk_rsp_dom),
+      .i_hold           (hold),
+      .o_quiet          (quiet),
+      .i_move_valid     (move_valid),
+      .o_move_ready     (move_ready),
+      .i_move_fptr      (move_fptr),
+      .i_move_from      (move_from),
+      .i_move_to        (move_to),
+      .i_move_addr      (move_addr),
+      .i_move_dom       (move_dom),
+      .o_move_done      (move_done),
       .o_maint          (maint),
       .i_maint_ready    (maint_ready),
       .i_maint_rdata    (maint_rdata),
@@ -1019,6 +1053,130 @@ module dbl_repl_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Walker lookups and relocation moves
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit    line;
+    addr_t addr;
+    dom_t  dom;
+  } exp_walk_t;
+
+  exp_walk_t   exp_walks[$];
+  int unsigned walks_seen;
+  int unsigned moves_done;
+
+  always @(posedge clk) begin
+    exp_walk_t want;
+    if (rst_n && walk_rsp_valid) begin
+      walks_seen++;
+      if (exp_walks.size() == 0) begin
+        fail("walker answer without a lookup");
+      end else begin
+        want = exp_walks.pop_front();
+        if (walk_rsp_line != want.line
+            || (want.line && (walk_rsp_addr != want.addr || walk_rsp_dom != want.dom))) begin
+          fail($sformatf("walker answer %0b %h %0d, expected %0b %h %0d", walk_rsp_line,
+                         walk_rsp_addr, walk_rsp_dom, want.line, want.addr, want.dom));
+        end
+      end
+    end
+    if (rst_n && move_done) begin
+      moves_done++;
+    end
+  end
+
+  // Every pool entry, with up to four lookups outstanding
+  task automatic run_walk();
+    int unsigned sent;
+    int unsigned start;
+    exp_walk_t   want;
+    exp_op_t     op;
+    wait_drained();
+    walks_seen = 0;
+    sent       = 0;
+    while (sent < POOL_SIZE) begin
+      if (sent - walks_seen < 4) begin
+        want.line = model_meta[sent].valid;
+        want.addr = '0;
+        want.dom  = '0;
+        if (want.line) begin
+          want.addr = stub_tags[loc_index(model_meta[sent].rptr)].addr;
+          want.dom  = stub_tags[loc_index(model_meta[sent].rptr)].dom;
+          op        = '{read: 1'b1, loc: model_meta[sent].rptr, wdata: '0, retire: 1'b0};
+          exp_ops.push_back(op);
+        end
+        exp_walks.push_back(want);
+        walk_rd_valid = 1'b1;
+        walk_rd_fptr  = pool_entry(sent);
+        do begin
+          @(posedge clk);
+        end while (!walk_rd_ready);
+        @(negedge clk);
+        walk_rd_valid = 1'b0;
+        sent++;
+      end else begin
+        @(negedge clk);
+      end
+    end
+    start = cycle;
+    while (walks_seen < POOL_SIZE && cycle - start < TIMEOUT_CYCLES) @(negedge clk);
+    if (walks_seen != POOL_SIZE) begin
+      fail($sformatf("%0d walker answers of %0d", walks_seen, POOL_SIZE));
+    end
+  endtask
+
+  // One move of a valid entry's tag to a free place in the other skew, and
+  // one with a stale source that must write nothing
+  task automatic run_moves();
+    fptr_t       entry;
+    rptr_t       to;
+    tag_t        word;
+    exp_op_t     op;
+    int unsigned start;
+    int unsigned done_before;
+    wait_drained();
+    for (int round = 0; round < 8; round++) begin
+      if (!pick_valid(entry)) break;
+      to = '0;
+      for (int i = 0; i < LOCS; i++) begin
+        if (!loc_used[i] && loc_of(i).skew != model_meta[entry].rptr.skew) to = loc_of(i);
+      end
+      word = stub_tags[loc_index(model_meta[entry].rptr)];
+      done_before = moves_done;
+      hold = 1'b1;
+      start = cycle;
+      while (!quiet && cycle - start < TIMEOUT_CYCLES) @(negedge clk);
+      move_fptr = entry;
+      move_from = model_meta[entry].rptr;
+      move_to   = to;
+      move_addr = word.addr;
+      move_dom  = word.dom;
+      if (round % 2 == 1) begin
+        move_from.way = way_t'((int'(move_from.way) + 1) % WAYS);
+      end else begin
+        op = '{read: 1'b0, loc: model_meta[entry].rptr, wdata: '0, retire: 1'b0};
+        exp_ops.push_back(op);
+        op = '{read: 1'b0, loc: to, wdata: word, retire: 1'b0};
+        exp_ops.push_back(op);
+        loc_used[loc_index(model_meta[entry].rptr)] = 1'b0;
+        loc_used[loc_index(to)] = 1'b1;
+        model_meta[entry].rptr = to;
+      end
+      move_valid = 1'b1;
+      do begin
+        @(posedge clk);
+      end while (!move_ready);
+      @(negedge clk);
+      move_valid = 1'b0;
+      while (moves_done == done_before && cycle - start < TIMEOUT_CYCLES) @(negedge clk);
+      hold = 1'b0;
+      if (moves_done == done_before) fail("relocation move never done");
+    end
+    wait_drained();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
 
@@ -1047,6 +1205,17 @@ module dbl_repl_tb;
     rcmd          = '0;
     rel_valid     = 1'b0;
     rel_fptr      = '0;
+    walk_rd_valid = 1'b0;
+    walk_rd_fptr  = '0;
+    hold          = 1'b0;
+    move_valid    = 1'b0;
+    move_fptr     = '0;
+    move_from     = '0;
+    move_to       = '0;
+    move_addr     = '0;
+    move_dom      = '0;
+    walks_seen    = 0;
+    moves_done    = 0;
     engine_check  = 1'b0;
     ready_percent = 100;
     for (int i = 0; i < LOCS; i++) begin
@@ -1066,6 +1235,12 @@ module dbl_repl_tb;
     ready_percent = 100;
     run_random(RANDOM_COMMANDS / 2, 0);
     run_hazards();
+    run_walk();
+    run_moves();
+    run_walk();
+    $display("walker and moves: %0d answers per walk, %0d moves done", walks_seen, moves_done);
+    if (moves_done != 8) fail("relocation moves missing");
+    run_random(RANDOM_COMMANDS / 4, 20);
 
     // Reset in the middle of traffic, then traffic again
     ready_percent = 60;
