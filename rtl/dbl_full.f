@@ -12,6 +12,7 @@ rtl/dbl_ingress.sv
 rtl/dbl_idx.sv
 rtl/dbl_tag_ram.sv
 rtl/dbl_tag_cmp.sv
+rtl/dbl_tag_conf.sv
 rtl/dbl_tag.sv
 rtl/dbl_repl_draw.sv
 rtl/dbl_repl.sv

@@ -18,6 +18,12 @@ module dbl_tag
   // Modes
   input  waycnt_t                i_usable_ways,
   input  logic                   i_tie_skew1,
+  input  logic [1:0]             i_reloc_attempts,
+
+  // Regions and held entries for the conflict choice
+  input  bitmap_t [PARTITIONS-1:0] i_part_bitmap,
+  input  logic [TRACKERS-1:0]    i_lock_valid,
+  input  fptr_t [TRACKERS-1:0]   i_lock_fptr,
 
   // Tracker search from the compare stage, result one cycle later
   output logic                   o_search_valid,
@@ -40,6 +46,28 @@ module dbl_tag
   input  fptr_t                  i_draw_next_fptr,
   input  logic                   i_draw_next_tie,
   input  logic                   i_draw_next_locked,
+  input  logic [15:0]            i_draw_scale,
+
+  // Relocation index of the other skew
+  output logic                   o_reloc_idx_valid,
+  input  logic                   i_reloc_idx_ready,
+  output logic                   o_reloc_idx_skew,
+  output addr_t                  o_reloc_idx_addr,
+  output dom_t                   o_reloc_idx_dom,
+  input  logic                   i_reloc_set_valid,
+  input  set_t                   i_reloc_set,
+
+  // Relocation move through the install engine
+  output logic                   o_hold,
+  input  logic                   i_repl_quiet,
+  output logic                   o_move_valid,
+  input  logic                   i_move_ready,
+  output fptr_t                  o_move_fptr,
+  output rptr_t                  o_move_from,
+  output rptr_t                  o_move_to,
+  output addr_t                  o_move_addr,
+  output dom_t                   o_move_dom,
+  input  logic                   i_move_done,
 
   // Tracker allocation
   input  logic                   i_alloc_ok,
@@ -65,7 +93,9 @@ module dbl_tag
 
   // Status and events
   output logic                   o_clear_done,
-  output events_t                o_events
+  output events_t                o_events,
+  output logic                   o_conflict_valid,
+  output dom_t                   o_conflict_dom
 );
 
 
@@ -129,6 +159,30 @@ module dbl_tag
   logic                          cmp_skew1_more;
   logic                          cmp_count_tie;
   logic                          cmp_conflict;
+  logic    [SKEWS-1:0][WAYS-1:0] cmp_cand;
+  fptr_t   [SKEWS-1:0][WAYS-1:0] cmp_fptr;
+  tag_t    [SKEWS-1:0][WAYS-1:0] cmp_tag;
+  logic    [SKEWS-1:0]           cmp_has_invalid;
+
+  // Conflict engine
+  logic                          lookup_f;
+  logic                          conf_start;
+  logic                          conf_clear;
+  logic                          conf_busy;
+  logic                          conf_done;
+  logic                          conf_reloc;
+  logic                          conf_choice;
+  rptr_t                         conf_loc;
+  fptr_t                         conf_fptr;
+  logic                          conf_read;
+  set_t    [SKEWS-1:0]           conf_set;
+  logic                          conf_take;
+  logic                          conf_drained;
+  logic                          conf_attempt;
+  logic                          conf_success;
+  logic                          conf_wait;
+  logic                          choice;
+  dom_t                          conflict_dom_r;
 
   // Draw candidate
   logic                          d_refill_r;
@@ -279,12 +333,13 @@ module dbl_tag
   assign d_free      = !d_valid_r || fire;
   assign c_move      = c_valid_r && rd_c_r && d_free;
   assign c_hold      = c_valid_r && !c_move;
-  assign o_ready     = lookup_free && !d_reread && !c_hold;
+  assign o_ready     = lookup_free && !conf_read && !d_reread && !c_hold;
   assign accept      = i_valid && o_ready;
-  assign lookup_d    = lookup_free && d_reread;
-  assign lookup_c    = lookup_free && !d_reread && c_hold;
-  assign lookup_en   = lookup_d || lookup_c || accept;
-  assign lookup_set  = d_reread ? d_set_r : (c_hold ? c_set_r : i_set);
+  assign lookup_f    = lookup_free && conf_read;
+  assign lookup_d    = lookup_free && !conf_read && d_reread;
+  assign lookup_c    = lookup_free && !conf_read && !d_reread && c_hold;
+  assign lookup_en   = lookup_f || lookup_d || lookup_c || accept;
+  assign lookup_set  = conf_read ? conf_set : (d_reread ? d_set_r : (c_hold ? c_set_r : i_set));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -344,7 +399,7 @@ module dbl_tag
   // decision installs nothing, and its own refresh must not see it.
   assign forward           = d_valid_r && !d_stale_r;
   assign new_busy_valid[0] = forward && install_on_fire;
-  assign new_busy_fptr[0]  = d_cand_fptr_r;
+  assign new_busy_fptr[0]  = choice ? conf_fptr : d_cand_fptr_r;
   assign new_busy_valid[1] = forward && sel_hit_inv;
   assign new_busy_fptr[1]  = d_hit_fptr_r;
 
@@ -374,7 +429,72 @@ module dbl_tag
       .o_first_loc      (cmp_first_loc),
       .o_skew1_more     (cmp_skew1_more),
       .o_count_tie      (cmp_count_tie),
-      .o_conflict       (cmp_conflict)
+      .o_conflict       (cmp_conflict),
+      .o_cand           (cmp_cand),
+      .o_fptr           (cmp_fptr),
+      .o_tag            (cmp_tag),
+      .o_has_invalid    (cmp_has_invalid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Relocation and conflict choice
+  // ---------------------------------------------------------------------------
+
+  // The engine runs while the decision holds at a conflict. A relocation
+  // first lets every older tag write finish, so its reads see the tags as a
+  // serial order would.
+  assign conf_start = d_valid_r && !d_stale_r && sel_miss_fill && !d_empty_r && d_conflict_r &&
+      !conf_busy && !conf_done;
+  assign conf_clear = fire && conf_done;
+  assign conf_drained = (pend_valid_r == '0) && !rcmd_valid_r && i_repl_quiet;
+
+  dbl_tag_conf u_conf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (conf_start),
+      .i_clear      (conf_clear),
+      .i_attempts   (i_reloc_attempts),
+      .i_set        (d_set_r),
+      .i_part       (d_req_r.part),
+      .o_busy       (conf_busy),
+      .o_done       (conf_done),
+      .o_reloc      (conf_reloc),
+      .o_choice     (conf_choice),
+      .o_loc        (conf_loc),
+      .o_fptr       (conf_fptr),
+      .o_read       (conf_read),
+      .o_read_set   (conf_set),
+      .i_read_taken (lookup_f),
+      .i_cand       (cmp_cand),
+      .i_fptr       (cmp_fptr),
+      .i_tag        (cmp_tag),
+      .i_has_invalid(cmp_has_invalid),
+      .i_first_loc  (cmp_first_loc),
+      .i_draw_valid (i_draw_valid),
+      .i_draw_scale (i_draw_scale),
+      .o_draw_take  (conf_take),
+      .i_part_bitmap(i_part_bitmap),
+      .i_lock_valid (i_lock_valid),
+      .i_lock_fptr  (i_lock_fptr),
+      .i_drained    (conf_drained),
+      .o_hold       (o_hold),
+      .o_idx_valid  (o_reloc_idx_valid),
+      .i_idx_ready  (i_reloc_idx_ready),
+      .o_idx_skew   (o_reloc_idx_skew),
+      .o_idx_addr   (o_reloc_idx_addr),
+      .o_idx_dom    (o_reloc_idx_dom),
+      .i_set_valid  (i_reloc_set_valid),
+      .i_set_other  (i_reloc_set),
+      .o_move_valid (o_move_valid),
+      .i_move_ready (i_move_ready),
+      .o_move_fptr  (o_move_fptr),
+      .o_move_from  (o_move_from),
+      .o_move_to    (o_move_to),
+      .o_move_addr  (o_move_addr),
+      .o_move_dom   (o_move_dom),
+      .i_move_done  (i_move_done),
+      .o_attempt    (conf_attempt),
+      .o_success    (conf_success)
   );
 
   // ---------------------------------------------------------------------------
@@ -398,7 +518,7 @@ module dbl_tag
   // The lock vector misses the decision firing now. Only an install takes, so
   // the word behind the head can only equal the installed entry.
   assign cand_own = take_next ? (install_on_fire && (i_draw_next_fptr == d_cand_fptr_r)) :
-      (sel_hit_inv && (i_draw_fptr == d_hit_fptr_r));
+      ((sel_hit_inv && (i_draw_fptr == d_hit_fptr_r)) || (choice && (i_draw_fptr == conf_fptr)));
 
   // ---------------------------------------------------------------------------
   // Decision stage registers
@@ -464,6 +584,12 @@ module dbl_tag
       d_known_nxt      = 1'b1;
       d_cand_valid_nxt = i_draw_valid;
     end else if (!i_draw_valid) begin
+      d_cand_valid_nxt = 1'b0;
+    end
+    // An output taken by the conflict engine moves the queue under the
+    // registered candidate, so it is fetched again.
+    if (conf_take) begin
+      d_known_nxt      = 1'b0;
       d_cand_valid_nxt = 1'b0;
     end
   end
@@ -588,7 +714,7 @@ module dbl_tag
   assign hit_loc = d_hit_loc_r;
   assign tie_bit = (d_tries_r == '0) ? d_cand_tie_r : d_tie_r;
   assign pick_skew = d_skew1_more_r || (d_count_tie_r && (i_tie_skew1 || tie_bit));
-  assign claim_loc = pick_skew ? d_first_loc_r[1] : d_first_loc_r[0];
+  assign claim_loc = conf_done ? conf_loc : (pick_skew ? d_first_loc_r[1] : d_first_loc_r[0]);
 
   // ---------------------------------------------------------------------------
   // Outcome
@@ -610,20 +736,24 @@ module dbl_tag
   assign sel_miss_inv = !sel_early && !hit && op_ci;
   assign sel_miss_fill = !sel_early && !hit && !op_ci;
 
-  // Draw for a miss that can install
-  assign fill_draw = sel_miss_fill && !d_empty_r && !d_conflict_r;
+  // Draw for a miss that can install, after a relocation into the way left
+  assign conf_wait = sel_miss_fill && !d_empty_r && !conf_done && (conf_busy || d_conflict_r);
+  assign choice = sel_miss_fill && conf_choice;
+  assign fill_draw = sel_miss_fill && !d_empty_r &&
+      (conf_reloc || (!conf_busy && !conf_done && !d_conflict_r));
   assign draw_known = !sel_miss_fill || d_known_r;
   assign draw_locked = d_cand_locked_r;
   assign last_try = d_tries_r == TRY_W'(DRAW_TRIES - 1);
 
   // Outputs each case needs
   assign need_dcmd = sel_error || sel_bad || sel_hit_read || sel_hit_write;
-  assign need_rcmd = sel_hit_write || sel_hit_inv || fill_draw;
-  assign need_pend = sel_hit_inv || fill_draw;
+  assign need_rcmd = sel_hit_write || sel_hit_inv || fill_draw || choice;
+  assign need_pend = sel_hit_inv || fill_draw || choice;
   assign need_alloc = !is_replay && (sel_hit_inv || sel_miss_inv || sel_miss_fill);
 
   // Outcomes that do not read the tags may fire on stale compare results
-  assign outputs_free = d_valid_r && (!d_stale_r || sel_early) &&
+  // A resolved conflict no longer reads the compare results.
+  assign outputs_free = d_valid_r && (!d_stale_r || sel_early || (sel_miss_fill && conf_done)) &&
       (!need_dcmd || !dcmd_valid_r || i_dcmd_ready) &&
       (!need_rcmd || !rcmd_valid_r || i_rcmd_ready) &&
       (!need_pend || !pend_full) &&
@@ -632,19 +762,19 @@ module dbl_tag
   // A draw is taken only when the install could fire, so a blocked output never wastes one.
   // Only a new generator key or bitmap empties the queue under a registered candidate.
   assign take_on_fire = draw_known && fill_draw && d_cand_valid_r && i_draw_valid;
-  assign install_on_fire = take_on_fire && !draw_locked;
+  assign install_on_fire = (take_on_fire && !draw_locked) || choice;
   assign draw_try = outputs_free && take_on_fire;
-  assign install = draw_try && !draw_locked;
+  assign install = (draw_try && !draw_locked) || (outputs_free && choice);
   assign give_up = draw_try && draw_locked && last_try;
   assign redraw = draw_try && draw_locked && !last_try;
-  assign fire = outputs_free && draw_known && (!fill_draw || install || give_up);
+  assign fire = outputs_free && draw_known && !conf_wait && (!fill_draw || install || give_up);
   assign uncached = sel_miss_fill && !install;
-  assign o_draw_take = draw_try;
+  assign o_draw_take = draw_try || conf_take;
 
   assign new_trk = sel_hit_inv || sel_miss_inv || sel_miss_fill;
   assign bump_seq = sel_hit_inv || install;
   assign owner_trk = is_replay ? d_req_r.trk : i_alloc_trk;
-  assign dec_fptr = install ? d_cand_fptr_r : hit_fptr;
+  assign dec_fptr = install ? (choice ? conf_fptr : d_cand_fptr_r) : hit_fptr;
 
   // Pending entry
   assign pend_push = fire && bump_seq;
@@ -729,7 +859,9 @@ module dbl_tag
     events_nxt.miss     = fire && !is_replay && !d_req_r.malformed
                         && (sel_merge || sel_miss_inv || sel_miss_fill);
     events_nxt.install  = fire && install;
-    events_nxt.conflict = fire && sel_miss_fill && !d_empty_r && d_conflict_r;
+    events_nxt.conflict = fire && sel_miss_fill && conf_done && !conf_reloc;
+    events_nxt.reloc_attempt = conf_attempt;
+    events_nxt.reloc_success = conf_success;
     events_nxt.uncached = fire && uncached;
     events_nxt.stash    = fire && !is_replay && !d_req_r.malformed && (d_req_r.op == OP_STASH);
   end
@@ -763,6 +895,7 @@ module dbl_tag
     if (rcmd_load) rcmd_r <= rcmd_nxt;
     if (dcmd_load) dcmd_r <= dcmd_nxt;
     if (credit_valid_nxt) credit_part_r <= d_req_r.part;
+    if (events_nxt.conflict) conflict_dom_r <= d_req_r.dom;
   end
 
   assign o_dec_valid    = dec_valid_r;
@@ -774,6 +907,8 @@ module dbl_tag
   assign o_credit_valid = credit_valid_r;
   assign o_credit_part  = credit_part_r;
   assign o_events       = events_r;
+  assign o_conflict_valid = events_r.conflict;
+  assign o_conflict_dom   = conflict_dom_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -798,7 +933,7 @@ module dbl_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> clear_done);
 
   a_lookup_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({lookup_d, lookup_c, accept}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({lookup_f, lookup_d, lookup_c, accept}));
 
   a_compare_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_c_r && rd_d_r));
@@ -822,7 +957,10 @@ module dbl_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_draw_take |-> i_draw_valid);
 
   a_take_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_draw_take |-> d_known_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) draw_try |-> d_known_r);
+
+  a_conf_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) conf_busy |-> !fire && !draw_try);
 
   a_alloc_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) d_valid_r && !d_stale_r && need_alloc |->

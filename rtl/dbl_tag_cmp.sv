@@ -41,7 +41,13 @@ module dbl_tag_cmp
     output rptr_t [SKEWS-1:0] o_first_loc,
     output logic              o_skew1_more,
     output logic              o_count_tie,
-    output logic              o_conflict
+    output logic              o_conflict,
+
+    // Conflict candidates and the ways with room
+    output logic  [SKEWS-1:0][WAYS-1:0] o_cand,
+    output fptr_t [SKEWS-1:0][WAYS-1:0] o_fptr,
+    output tag_t  [SKEWS-1:0][WAYS-1:0] o_tag,
+    output logic  [SKEWS-1:0]           o_has_invalid
 );
 
   typedef logic [WAYS-1:0] wayvec_t;
@@ -185,6 +191,19 @@ module dbl_tag_cmp
     end
   end
 
+  // Valid, not busy and usable. The decision holds while these are used, so
+  // nothing fires in the cycle they are formed.
+  always_comb begin
+    for (int s = 0; s < SKEWS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        o_cand[s][w] = tag[s][w].valid && !way_busy[s][w] && (waycnt_t'(w) < i_usable_ways);
+        o_fptr[s][w] = tag[s][w].fptr;
+      end
+      o_has_invalid[s] = invalid_cnt[0][s] != '0;
+    end
+  end
+
+  assign o_tag        = tag;
   assign o_skew1_more = i_new_claim_valid ? skew1_more[1] : skew1_more[0];
   assign o_count_tie  = i_new_claim_valid ? count_tie[1] : count_tie[0];
   assign o_conflict   = i_new_claim_valid ? conflict[1] : conflict[0];

@@ -3,4 +3,5 @@
 +incdir+dv/unit/tag
 rtl/dbl_tag_ram.sv
 rtl/dbl_tag_cmp.sv
+rtl/dbl_tag_conf.sv
 rtl/dbl_tag.sv

@@ -144,8 +144,59 @@ module tag_tb;
     .o_maint_rdata  (maint_rdata),
     .i_maint_retire (maint_retire),
     .o_clear_done   (clear_done),
-    .o_events       (events)
+    .o_events       (events),
+    .i_reloc_attempts (reloc_attempts),
+    .i_part_bitmap    (part_bitmap),
+    .i_lock_valid     (lock_valid),
+    .i_lock_fptr      (lock_fptr),
+    .i_draw_scale     (draw_scale),
+    .o_reloc_idx_valid(reloc_idx_valid),
+    .i_reloc_idx_ready(1'b1),
+    .o_reloc_idx_skew (reloc_idx_skew),
+    .o_reloc_idx_addr (reloc_idx_addr),
+    .o_reloc_idx_dom  (reloc_idx_dom),
+    .i_reloc_set_valid(1'b0),
+    .i_reloc_set      ('0),
+    .o_hold           (hold),
+    .i_repl_quiet     (1'b1),
+    .o_move_valid     (move_valid),
+    .i_move_ready     (1'b0),
+    .o_move_fptr      (move_fptr),
+    .o_move_from      (move_from),
+    .o_move_to        (move_to),
+    .o_move_addr      (move_addr),
+    .o_move_dom       (move_dom),
+    .i_move_done      (1'b0),
+    .o_conflict_valid (conflict_valid),
+    .o_conflict_dom   (conflict_dom)
   );
+
+  // Conflict engine with relocation off and no regions, so every conflict is
+  // served uncached
+  logic [1:0]                reloc_attempts;
+  bitmap_t [PARTITIONS-1:0]  part_bitmap;
+  logic [TRACKERS-1:0]       lock_valid;
+  fptr_t [TRACKERS-1:0]      lock_fptr;
+  logic [15:0]               draw_scale;
+  logic                      reloc_idx_valid;
+  logic                      reloc_idx_skew;
+  addr_t                     reloc_idx_addr;
+  dom_t                      reloc_idx_dom;
+  logic                      hold;
+  logic                      move_valid;
+  fptr_t                     move_fptr;
+  rptr_t                     move_from;
+  rptr_t                     move_to;
+  addr_t                     move_addr;
+  dom_t                      move_dom;
+  logic                      conflict_valid;
+  dom_t                      conflict_dom;
+
+  assign reloc_attempts = '0;
+  assign part_bitmap    = '0;
+  assign lock_valid     = '0;
+  assign lock_fptr      = '0;
+  assign draw_scale     = '0;
 
   // ---------------------------------------------------------------------------
   // Checking
