@@ -96,9 +96,10 @@ module dbl_top
   waycnt_t                          usable_ways;
   logic                             tie_skew1;
 
-  // Read by the relocation engine and the refresh sequencer, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0]                       reloc_attempts;
+
+  // Read by the refresh sequencer, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [CNT_W-1:0]                 conflict_threshold;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -211,6 +212,51 @@ module dbl_top
   logic                             rsp_done_valid;
   rsp_done_t                        rsp_done;
 
+  // Region walker lookup, read by the walker once it is built
+  logic                             walk_rd_valid;
+  fptr_t                            walk_rd_fptr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             walk_rd_ready;
+  logic                             walk_rsp_valid;
+  logic                             walk_rsp_line;
+  addr_t                            walk_rsp_addr;
+  dom_t                             walk_rsp_dom;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Relocation index and moves
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             reloc_idx_valid;
+  logic                             reloc_idx_skew;
+  addr_t                            reloc_idx_addr;
+  dom_t                             reloc_idx_dom;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             reloc_idx_ready;
+  logic                             reloc_set_valid;
+  set_t                             reloc_set;
+  logic                             reloc_hold;
+  logic                             repl_quiet;
+  logic                             move_valid;
+  logic                             move_ready;
+  logic                             move_done;
+  logic [15:0]                      draw_scale;
+  logic                             conflict_valid;
+  dom_t                             conflict_dom;
+
+  // Conflict counters
+  logic                             conflict_clear;
+  logic                             dom_cnt_rd_valid;
+  dom_t                             dom_cnt_rd_dom;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CNT_W-1:0]                 conflict_count;
+  logic                             dom_cnt_rsp_valid;
+  logic [CNT_W-1:0]                 dom_cnt_rsp_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fptr_t                            move_fptr;
+  rptr_t                            move_from;
+  rptr_t                            move_to;
+  addr_t                            move_addr;
+  dom_t                             move_dom;
+
   // Status, errors and events
   logic                             tag_clear_done;
   logic                             repl_clear_done;
@@ -308,6 +354,10 @@ module dbl_top
     .i_set           (idx_set),
     .i_usable_ways   (usable_ways),
     .i_tie_skew1     (tie_skew1),
+    .i_reloc_attempts(reloc_attempts),
+    .i_part_bitmap   (part_bitmap),
+    .i_lock_valid    (lock_valid),
+    .i_lock_fptr     (lock_fptr),
     .o_search_valid  (search_valid),
     .o_search_addr   (search_addr),
     .o_search_replay (search_replay),
@@ -326,6 +376,24 @@ module dbl_top
     .i_draw_next_fptr  (draw_next_fptr),
     .i_draw_next_tie   (draw_next_tie),
     .i_draw_next_locked(draw_next_locked),
+    .i_draw_scale    (draw_scale),
+    .o_reloc_idx_valid(reloc_idx_valid),
+    .i_reloc_idx_ready(reloc_idx_ready),
+    .o_reloc_idx_skew(reloc_idx_skew),
+    .o_reloc_idx_addr(reloc_idx_addr),
+    .o_reloc_idx_dom (reloc_idx_dom),
+    .i_reloc_set_valid(reloc_set_valid),
+    .i_reloc_set     (reloc_set),
+    .o_hold          (reloc_hold),
+    .i_repl_quiet    (repl_quiet),
+    .o_move_valid    (move_valid),
+    .i_move_ready    (move_ready),
+    .o_move_fptr     (move_fptr),
+    .o_move_from     (move_from),
+    .o_move_to       (move_to),
+    .o_move_addr     (move_addr),
+    .o_move_dom      (move_dom),
+    .i_move_done     (move_done),
     .i_alloc_ok      (alloc_ok),
     .i_alloc_trk     (alloc_trk),
     .o_dec_valid     (dec_valid),
@@ -343,7 +411,9 @@ module dbl_top
     .o_maint_rdata   (maint_rdata),
     .i_maint_retire  (maint_retire),
     .o_clear_done    (tag_clear_done),
-    .o_events        (tag_events)
+    .o_events        (tag_events),
+    .o_conflict_valid(conflict_valid),
+    .o_conflict_dom  (conflict_dom)
   );
 
   // ---------------------------------------------------------------------------
@@ -364,6 +434,7 @@ module dbl_top
     .o_draw_next_fptr  (draw_next_fptr),
     .o_draw_next_tie   (draw_next_tie),
     .o_draw_next_locked(draw_next_locked),
+    .o_draw_scale      (draw_scale),
     .i_part_bitmap     (part_bitmap),
     .i_gen_key         (gen_key),
     .i_gen_reseed      (gen_reseed),
@@ -376,6 +447,31 @@ module dbl_top
     .o_rel_ready       (rel_ready),
     .i_rel_fptr        (rel_fptr),
     .o_rel_done        (rel_done),
+    .i_walk_rd_valid   (walk_rd_valid),
+    .o_walk_rd_ready   (walk_rd_ready),
+    .i_walk_rd_fptr    (walk_rd_fptr),
+    .o_walk_rsp_valid  (walk_rsp_valid),
+    .o_walk_rsp_line   (walk_rsp_line),
+    .o_walk_rsp_addr   (walk_rsp_addr),
+    .o_walk_rsp_dom    (walk_rsp_dom),
+    .i_hold            (reloc_hold),
+    .o_quiet           (repl_quiet),
+    .i_move_valid      (move_valid),
+    .o_move_ready      (move_ready),
+    .i_move_fptr       (move_fptr),
+    .i_move_from       (move_from),
+    .i_move_to         (move_to),
+    .i_move_addr       (move_addr),
+    .i_move_dom        (move_dom),
+    .o_move_done       (move_done),
+    .i_conflict_valid  (conflict_valid),
+    .i_conflict_dom    (conflict_dom),
+    .i_conflict_clear  (conflict_clear),
+    .o_conflict_count  (conflict_count),
+    .i_dom_cnt_rd_valid(dom_cnt_rd_valid),
+    .i_dom_cnt_rd_dom  (dom_cnt_rd_dom),
+    .o_dom_cnt_rsp_valid(dom_cnt_rsp_valid),
+    .o_dom_cnt_rsp_data(dom_cnt_rsp_data),
     .o_maint           (maint),
     .i_maint_ready     (maint_ready),
     .i_maint_rdata     (maint_rdata),
@@ -394,6 +490,22 @@ module dbl_top
     .o_clear_done      (repl_clear_done),
     .o_events          (repl_events)
   );
+
+  // Relocation index port of the index stages, not built yet
+  assign reloc_idx_ready = 1'b1;
+  assign reloc_set_valid = 1'b0;
+  assign reloc_set       = '0;
+
+  // Key swap of the refresh sequencer, not built yet
+  assign conflict_clear = 1'b0;
+
+  // Counter reads of the registers, not built yet
+  assign dom_cnt_rd_valid = 1'b0;
+  assign dom_cnt_rd_dom   = '0;
+
+  // Region walker, not built yet
+  assign walk_rd_valid = 1'b0;
+  assign walk_rd_fptr  = '0;
 
   // ---------------------------------------------------------------------------
   // Miss trackers and memory port
