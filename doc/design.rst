@@ -254,6 +254,84 @@ candidate. The decision assigns ``seq`` (a counter of ``RC_INSTALL`` and
 ``rcmd`` and ``dec``. Other decisions carry the current (last issued) ``seq``
 in ``dec``.
 
+4.7 Conflicts and relocation
+----------------------------
+
+A miss that may install and whose compare results show a conflict starts the
+conflict engine (``dbl_tag_conf``) and holds in the decision stage until the
+engine has a result. The engine samples ``RELOC_ATTEMPTS`` when it starts.
+It reads tags through the lookup port, which it takes ahead of every other
+lookup, and it takes generator outputs from the head of the draw queue. Each
+output it takes clears the registered draw candidate, so the decision fetches
+the next one before it installs. The table below gives its states.
+
+=================  ==========================================================
+State              Work
+=================  ==========================================================
+``S_DRAIN``        Relocation only. ``o_hold`` is raised and the engine waits
+                   until the pending list and ``o_rcmd`` are empty and
+                   ``dbl_repl`` is quiet.
+``S_READ``         Reads both conflict sets and registers the candidate mask
+                   (valid, not busy, usable way) and the entry of every way.
+``S_MASK``         Keeps the mask for a relocation. For the conflict choice
+                   it also drops entries outside the partition's regions and
+                   entries in ``i_lock_fptr``.
+``S_COUNT``        Counts the candidates and forms the rank of each one.
+``S_PICK``         Takes one output and registers ``(G[16:1] * n) >> 16``.
+                   With no candidate a relocation turns to the conflict choice
+                   and a conflict choice ends without a result.
+``S_SELECT``       Selects the candidate of that rank. A conflict choice ends
+                   here with the candidate's location and entry.
+``S_TAG``          Reads the sets again for the picked tag's address and
+                   domain.
+``S_INDEX``        Sends them to ``dbl_idx`` and waits for the set of the
+                   other skew.
+``S_TARGET``       Reads that set. Without an invalid usable way the attempt
+                   fails, and the next one picks again from the same mask.
+``S_MOVE``         Sends the move to ``dbl_repl`` and waits for its done
+                   pulse. The relocation ends with the way that the tag left.
+=================  ==========================================================
+
+The hold lasts from ``S_DRAIN`` until the move is done or the engine turns to
+the conflict choice. While it is high, ``dbl_repl`` issues no release and no
+walker lookup, so the tags the engine has read do not change and no
+maintenance cycle takes the lookup port. A relocation therefore sees every
+older install and invalidation written, and every younger operation is looked
+up after the move, because the compare and read stages behind the decision
+read their sets again before they move on.
+
+A decided conflict no longer depends on the compare results, so its decision
+may fire while stale. After a relocation the request installs as in section
+4.6 into the way the tag left, with its own output and locked redraws, and the
+tie bit is not used. After a conflict choice it installs the picked entry at
+the picked location with no further output, and ``dbl_repl`` evicts the old
+line as the victim of that install. Without a result the request is served
+uncached. Maintenance writes during a conflict choice touch only busy, claimed
+or held tags, none of which can be a choice candidate, so the choice needs no
+hold.
+
+The table below gives the ports added for the engine.
+
+=======================  =========  ==============================================
+Port                     Direction  Description
+=======================  =========  ==============================================
+``i_reloc_attempts``     in         ``MODE.RELOC_ATTEMPTS``
+``i_part_bitmap``        in         Region bitmaps of the partitions
+``i_lock_valid/fptr``    in         Entries held by trackers
+``i_draw_scale``         in         ``G[16:1]`` of the draw queue head
+``o_reloc_idx_*``        out        Address, domain and skew sent to ``dbl_idx``
+``i_reloc_set_*``        in         Set of the other skew, in order
+``o_hold``               out        No release or walker lookup in ``dbl_repl``
+``i_repl_quiet``         in         Install engine empty and maintenance idle
+``o_move_*``             out        Entry, old and new location, address, domain
+``i_move_done``          in         Tag writes of the move taken
+``o_conflict_valid/dom`` out        Conflict event and its domain
+=======================  =========  ==============================================
+
+The engine pulses ``reloc_attempt`` with each output it takes for a
+relocation and ``reloc_success`` with each move. ``conflict`` is counted when
+a conflict choice or an uncached conflict fires.
+
 5. Replacement and Install Engine
 =================================
 
@@ -344,6 +422,42 @@ and new tag in the same (skew, way) RAM take two cycles. The tag of a released
 entry is not on the pending list of the tag stage, so its metadata stays valid
 until the tag is invalid. Every tag that can hit therefore points at a valid
 entry whose ``rptr`` points back at the tag.
+
+5.4 Walker lookups and moves
+----------------------------
+
+Decision commands, releases and walker lookups take turns at the issue stage.
+A relocation move is issued ahead of them once the command queue is empty.
+Both ride through the metadata read and execute stages as commands of their
+own. The table below gives their steps.
+
+==================  ============================================================
+Command             Steps
+==================  ============================================================
+Walker lookup       Read metadata of ``i_walk_rd_fptr``. If valid, read the tag
+                    at ``rptr`` (maintenance read). Answer ``line``, ``addr``
+                    and ``dom`` on ``o_walk_rsp_*`` one cycle later.
+Move                Read metadata of the entry. If it is valid and its
+                    ``rptr`` is the old location, write ``rptr`` to the new
+                    location, then write the tag at the new location and the
+                    old location invalid in one cycle (the skews differ).
+                    Otherwise write nothing. Pulse ``o_move_done``.
+==================  ============================================================
+
+Walker answers leave in request order, because the stages are in order. A
+move whose entry was released after the engine read it writes nothing, and the
+install then takes the way the release left.
+
+5.5 Conflict counters
+---------------------
+
+``o_conflict_count`` counts conflict events and is cleared by
+``i_conflict_clear``. The per-domain counts sit in a 256-word ``dbl_ram_2p``.
+An event reads its word, and the next cycle writes it back plus one. A read
+of ``i_dom_cnt_rd_dom`` goes ahead of an increment and is answered two cycles
+later. A write in the cycle of a read is forwarded to it. A word counts only
+after its bit in a 256-bit valid vector is set, and reset clears that vector,
+so the counters are zero after reset without clear cycles.
 
 6. Data Store
 =============
