@@ -506,12 +506,17 @@ module dbl_repl
   assign src_req[SRC_WALK]    = i_walk_rd_valid && !i_hold;
 
   always_comb begin
-    src_pick = SRC_CMD;
-    for (int k = 3; k >= 1; k--) begin
-      logic [1:0] src;
-      src = 2'((32'(last_src_r) + k) % 3);
-      if (src_req[src]) src_pick = src_e'(src);
-    end
+    case (last_src_r)
+      SRC_CMD: begin
+        src_pick = src_req[SRC_RELEASE] ? SRC_RELEASE : (src_req[SRC_WALK] ? SRC_WALK : SRC_CMD);
+      end
+      SRC_RELEASE: begin
+        src_pick = src_req[SRC_WALK] ? SRC_WALK : (src_req[SRC_CMD] ? SRC_CMD : SRC_RELEASE);
+      end
+      default: begin
+        src_pick = src_req[SRC_CMD] ? SRC_CMD : (src_req[SRC_RELEASE] ? SRC_RELEASE : SRC_WALK);
+      end
+    endcase
   end
 
   assign issue_move    = i_move_valid && cmd_empty;

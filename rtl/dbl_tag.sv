@@ -618,7 +618,7 @@ module dbl_tag
     c_part_nxt     = accept ? i_req.part : c_req_r.part;
 
     d_refill_nxt = d_valid_nxt && (!d_known_nxt || (!d_cand_valid_nxt && !d_empty_nxt &&
-        !d_hit_nxt && !d_conflict_nxt && (d_op_nxt != OP_CLEAN_INV)));
+        !d_hit_nxt && (!d_conflict_nxt || conf_reloc) && (d_op_nxt != OP_CLEAN_INV)));
     draw_part_nxt = (d_refill_nxt || !c_valid_nxt) ? d_part_nxt : c_part_nxt;
   end
 
