@@ -40,6 +40,37 @@ module dbl_csr
     input  logic        i_keys_valid,
     input  logic        i_shadow_committed,
 
+    // Refresh
+    output logic o_refresh_cmd,
+    input  logic i_refresh_busy,
+    input  logic i_key_request,
+    input  logic i_walk_all,
+    output logic o_walk_busy,
+
+    // Conflict counters
+    input  logic [CNT_W-1:0] i_conflict_count,
+    output logic             o_dom_cnt_rd_valid,
+    output dom_t             o_dom_cnt_rd_dom,
+    input  logic             i_dom_cnt_rsp_valid,
+    input  logic [CNT_W-1:0] i_dom_cnt_rsp_data,
+
+    // Region walker
+    input  logic  [  TRACKERS-1:0] i_lock_valid,
+    input  fptr_t [  TRACKERS-1:0] i_lock_fptr,
+    output logic                   o_walk_rd_valid,
+    input  logic                   i_walk_rd_ready,
+    output fptr_t                  o_walk_rd_fptr,
+    input  logic                   i_walk_rsp_valid,
+    input  logic                   i_walk_rsp_line,
+    input  addr_t                  i_walk_rsp_addr,
+    input  dom_t                   i_walk_rsp_dom,
+    output logic                   o_walk_op_valid,
+    input  logic                   i_walk_op_ready,
+    output addr_t                  o_walk_op_addr,
+    output dom_t                   o_walk_op_dom,
+    input  logic                   i_walk_op_done,
+    output logic  [PARTITIONS-1:0] o_part_hold,
+
     // Status, errors and events
     input  logic    i_clear_done,
     input  events_t i_events,
@@ -73,6 +104,8 @@ module dbl_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_DOM_LAST = 16'h07FC;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FIRST = 16'h0800;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_LAST = 16'h082C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DOM_CNT_FIRST = 16'h0C00;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DOM_CNT_LAST = 16'h0FFC;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4442_4C01;
 
@@ -86,6 +119,9 @@ module dbl_csr
   localparam int unsigned IRQ_MEM_WRITE_ERR = 1;
   localparam int unsigned IRQ_MALFORMED = 2;
   localparam int unsigned IRQ_KEY_REQUEST = 3;
+
+  // Counter read in place of its event count
+  localparam int unsigned CNT_IDX_CONFLICTS = 7;
 
   // Partition register offsets
   localparam logic [1:0] PART_REG_REGIONS = 2'd0;
@@ -106,6 +142,7 @@ module dbl_csr
   // ---------------------------------------------------------------------------
 
   logic                                pready_r;
+  logic                                cnt_wait_r;
   logic    [APB_DATA_W-1:0]            prdata_r;
   logic    [APB_DATA_W-1:0]            prdata_nxt;
   logic                                pslverr_r;
@@ -140,6 +177,7 @@ module dbl_csr
   logic    [           2:0]            key_word_r;
   logic    [          31:0]            key_data_r;
   logic                                key_commit_r;
+  logic                                refresh_cmd_r;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -152,6 +190,8 @@ module dbl_csr
   logic                                in_parts;
   logic                                in_doms;
   logic                                in_counters;
+  logic                                in_dom_cnt;
+  logic                                dom_cnt_read;
   part_t                               part_sel;
   logic    [           1:0]            part_reg;
   dom_t                                dom_sel;
@@ -166,6 +206,7 @@ module dbl_csr
   assign in_parts    = (addr >= ADDR_PART_FIRST) && (addr <= ADDR_PART_LAST);
   assign in_doms     = (addr >= ADDR_DOM_FIRST) && (addr <= ADDR_DOM_LAST);
   assign in_counters = (addr >= ADDR_CNT_FIRST) && (addr <= ADDR_CNT_LAST);
+  assign in_dom_cnt  = (addr >= ADDR_DOM_CNT_FIRST) && (addr <= ADDR_DOM_CNT_LAST);
 
   assign part_sel    = addr[4+:PART_W];
   assign part_reg    = addr[3:2];
@@ -186,6 +227,9 @@ module dbl_csr
   logic    [PARTITIONS-1:0][SUM_W-1:0] min_room;
   logic                                mode_ok;
   logic                                part_ok;
+  bitmap_t                             walk_regions;
+  bitmap_t                             regions_added;
+  logic                                walk_busy;
 
   always_comb begin
     other_bitmaps = '0;
@@ -212,9 +256,14 @@ module dbl_csr
 
   assign mode_ok      = (new_ways >= SUM_W'(USABLE_MIN)) && (new_ways <= SUM_W'(WAYS));
 
+  // A region waiting for the walker or being walked cannot be given away
+  assign regions_added = i_apb_pwdata[REGIONS-1:0] & ~part_bitmap_r[part_sel];
+
   always_comb begin
     unique case (part_reg)
-      PART_REG_REGIONS: part_ok = (i_apb_pwdata[REGIONS-1:0] & other_bitmaps) == '0;
+      PART_REG_REGIONS:
+      part_ok = ((i_apb_pwdata[REGIONS-1:0] & other_bitmaps) == '0) &&
+                ((regions_added & walk_regions) == '0);
       PART_REG_WEIGHT: part_ok = i_apb_pwdata[3:0] != 4'd0;
       PART_REG_MIN:
       part_ok = (new_min <= SUM_W'(part_max_r[part_sel])) && (new_min <= min_room[part_sel]);
@@ -250,6 +299,9 @@ module dbl_csr
       for (int c = 0; c < COUNTERS; c++) begin
         if (cnt_sel == CNT_IDX_W'(c)) prdata_nxt = count_r[c];
       end
+      if (cnt_sel == CNT_IDX_W'(CNT_IDX_CONFLICTS)) prdata_nxt = i_conflict_count;
+      pslverr_nxt = i_apb_pwrite;
+    end else if (in_dom_cnt) begin
       pslverr_nxt = i_apb_pwrite;
     end else begin
       case (addr)
@@ -269,7 +321,9 @@ module dbl_csr
           prdata_nxt = threshold_r;
         end
         ADDR_STATUS: begin
-          prdata_nxt  = {29'd0, i_shadow_committed, i_keys_valid, i_clear_done};
+          prdata_nxt = {
+            27'd0, walk_busy, i_refresh_busy, i_shadow_committed, i_keys_valid, i_clear_done
+          };
           pslverr_nxt = i_apb_pwrite;
         end
         ADDR_COMMAND: begin
@@ -302,18 +356,39 @@ module dbl_csr
     if (i_apb_pwrite) prdata_nxt = '0;
   end
 
+  // ---------------------------------------------------------------------------
+  // Wait states of the per-domain counters
+  // ---------------------------------------------------------------------------
+
+  // The counter is asked for in the setup cycle. PREADY drops for the access
+  // phase and rises in the cycle after the answer, one wait state per cycle
+  // the replacement unit takes.
+  assign dom_cnt_read       = setup && in_dom_cnt && !i_apb_pwrite;
+  assign o_dom_cnt_rd_valid = dom_cnt_read;
+  assign o_dom_cnt_rd_dom   = addr[2+:DOM_W];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pready_r  <= 1'b0;
-      pslverr_r <= 1'b0;
+      pready_r   <= 1'b0;
+      cnt_wait_r <= 1'b0;
+      pslverr_r  <= 1'b0;
     end else begin
-      pready_r <= 1'b1;
+      if (dom_cnt_read) begin
+        pready_r   <= 1'b0;
+        cnt_wait_r <= 1'b1;
+      end else if (cnt_wait_r) begin
+        pready_r   <= i_dom_cnt_rsp_valid;
+        cnt_wait_r <= !i_dom_cnt_rsp_valid;
+      end else begin
+        pready_r <= 1'b1;
+      end
       if (setup) pslverr_r <= pslverr_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (setup) prdata_r <= prdata_nxt;
+    else if (cnt_wait_r && i_dom_cnt_rsp_valid) prdata_r <= i_dom_cnt_rsp_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -321,6 +396,43 @@ module dbl_csr
   // ---------------------------------------------------------------------------
 
   assign min_sum_nxt = sum_with_new;
+
+  // ---------------------------------------------------------------------------
+  // Region walker
+  // ---------------------------------------------------------------------------
+
+  logic    remove_valid;
+  bitmap_t remove_regions;
+
+  assign remove_valid   = write_now && in_parts && (part_reg == PART_REG_REGIONS);
+  assign remove_regions = part_bitmap_r[part_sel] & ~i_apb_pwdata[REGIONS-1:0];
+
+  dbl_csr_walk u_walk (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear_done    (i_clear_done),
+      .i_remove_valid  (remove_valid),
+      .i_remove_regions(remove_regions),
+      .i_remove_part   (part_sel),
+      .i_walk_all      (i_walk_all),
+      .i_lock_valid    (i_lock_valid),
+      .i_lock_fptr     (i_lock_fptr),
+      .o_walk_rd_valid (o_walk_rd_valid),
+      .i_walk_rd_ready (i_walk_rd_ready),
+      .o_walk_rd_fptr  (o_walk_rd_fptr),
+      .i_walk_rsp_valid(i_walk_rsp_valid),
+      .i_walk_rsp_line (i_walk_rsp_line),
+      .i_walk_rsp_addr (i_walk_rsp_addr),
+      .i_walk_rsp_dom  (i_walk_rsp_dom),
+      .o_walk_op_valid (o_walk_op_valid),
+      .i_walk_op_ready (i_walk_op_ready),
+      .o_walk_op_addr  (o_walk_op_addr),
+      .o_walk_op_dom   (o_walk_op_dom),
+      .i_walk_op_done  (i_walk_op_done),
+      .o_part_hold     (o_part_hold),
+      .o_walk_regions  (walk_regions),
+      .o_walk_busy     (walk_busy)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -364,11 +476,13 @@ module dbl_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      key_wr_r     <= 1'b0;
-      key_commit_r <= 1'b0;
+      key_wr_r      <= 1'b0;
+      key_commit_r  <= 1'b0;
+      refresh_cmd_r <= 1'b0;
     end else begin
-      key_wr_r     <= write_now && in_keys;
-      key_commit_r <= write_now && (addr == ADDR_KEY_COMMIT) && i_apb_pwdata[0];
+      key_wr_r      <= write_now && in_keys;
+      key_commit_r  <= write_now && (addr == ADDR_KEY_COMMIT) && i_apb_pwdata[0];
+      refresh_cmd_r <= write_now && (addr == ADDR_COMMAND) && i_apb_pwdata[0];
     end
   end
 
@@ -388,7 +502,7 @@ module dbl_csr
     irq_set[IRQ_MEM_READ_ERR]  = i_rd_err;
     irq_set[IRQ_MEM_WRITE_ERR] = i_wr_err;
     irq_set[IRQ_MALFORMED]     = i_malformed;
-    irq_set[IRQ_KEY_REQUEST]   = 1'b0;
+    irq_set[IRQ_KEY_REQUEST]   = i_key_request;
 
     irq_clear                  = '0;
     if (write_now && (addr == ADDR_IRQ_STATUS)) irq_clear = i_apb_pwdata[IRQ_CAUSES-1:0];
@@ -471,6 +585,8 @@ module dbl_csr
   assign o_key_word           = key_word_r;
   assign o_key_data           = key_data_r;
   assign o_key_commit         = key_commit_r;
+  assign o_refresh_cmd        = refresh_cmd_r;
+  assign o_walk_busy          = walk_busy;
 
   assign o_irq                = irq_r;
 
@@ -479,12 +595,22 @@ module dbl_csr
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Access phase follows a setup phase of the same transfer
+  // Access phase follows a setup phase or a wait state of the same transfer
   a_apb_setup_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> $past(
       i_apb_psel
-  ) && !$past(
+  ) && (!$past(
       i_apb_penable
+  ) || !$past(
+      o_apb_pready
+  )));
+
+  a_apb_wait_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apb_psel && i_apb_penable && !o_apb_pready |=> i_apb_psel && i_apb_penable && $stable(
+      i_apb_paddr
+  ) && $stable(
+      i_apb_pwrite
   ));
 
   a_apb_access_next :
@@ -502,8 +628,17 @@ module dbl_csr
       i_apb_pstrb
   ))));
 
+  // Only a per-domain counter read waits, and for at most four cycles
   a_apb_no_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_apb_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !o_apb_pready |-> cnt_wait_r);
+
+  a_apb_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dom_cnt_read |=> ##[0:3] (cnt_wait_r && i_dom_cnt_rsp_valid));
+
+  a_cnt_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dom_cnt_rsp_valid |-> cnt_wait_r);
 
   a_min_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) min_sum_r <= SUM_W'(TRACKERS - 1));

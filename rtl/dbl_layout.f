@@ -26,5 +26,6 @@ rtl/dbl_mshr_wbb.sv
 rtl/dbl_mshr.sv
 rtl/dbl_data_rsp.sv
 rtl/dbl_data.sv
+rtl/dbl_csr_walk.sv
 rtl/dbl_csr.sv
 rtl/dbl_top.sv
