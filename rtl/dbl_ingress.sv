@@ -29,6 +29,19 @@ module dbl_ingress
     input logic  [PARTITIONS-1:0][TRK_W:0] i_part_min,
     input logic  [PARTITIONS-1:0][TRK_W:0] i_part_max,
 
+    // Admission holds
+    input  logic [PARTITIONS-1:0] i_part_hold,
+    input  logic                  i_adm_stop,
+    output logic                  o_ingress_idle,
+
+    // Internal Clean-Invalidate from the region walker
+    input  logic                  i_walk_op_valid,
+    output logic                  o_walk_op_ready,
+    input  addr_t                 i_walk_op_addr,
+    input  dom_t                  i_walk_op_dom,
+    output logic                  o_walk_op_done,
+    output logic [POOL_SLOTS-1:0] o_slot_internal,
+
     // Replays from the trackers
     input  logic        i_replay_valid,
     output logic        o_replay_ready,
@@ -84,6 +97,10 @@ module dbl_ingress
   slot_vec_t read_onehot;
   req_t      read_req;
   slot_vec_t free;
+  logic      int_valid;
+  slot_t     int_slot;
+  part_t     int_part;
+  logic      int_take;
 
   dbl_ingress_pool u_pool (
       .i_clk           (i_clk),
@@ -98,6 +115,16 @@ module dbl_ingress
       .i_req_be        (i_req_be),
       .i_req_last      (i_req_last),
       .i_enable        (i_enable),
+      .i_walk_op_valid (i_walk_op_valid),
+      .o_walk_op_ready (o_walk_op_ready),
+      .i_walk_op_addr  (i_walk_op_addr),
+      .i_walk_op_dom   (i_walk_op_dom),
+      .o_walk_op_done  (o_walk_op_done),
+      .o_int_valid     (int_valid),
+      .o_int_slot      (int_slot),
+      .o_int_part      (int_part),
+      .i_int_take      (int_take),
+      .o_slot_internal (o_slot_internal),
       .i_dom_part      (i_dom_part),
       .o_first         (first),
       .o_last          (last),
@@ -158,20 +185,33 @@ module dbl_ingress
   // ---------------------------------------------------------------------------
 
   part_vec_t quota_ok;
+  logic      int_ok;
+  part_vec_t below_min;
+  logic      all_free;
+  logic      charge_valid;
+  part_vec_t charge_onehot;
 
-  // A credit is taken at the grant
+  // A credit is taken at the grant or when an internal operation is taken,
+  // never both in one cycle. The internal operation is charged to the
+  // partition its domain had when the walker handed it over.
+  assign charge_valid  = grant_valid || int_take;
+  assign charge_onehot = int_take ? part_vec_t'(1) << int_part : grant_onehot;
+
   dbl_ingress_credit u_credit (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_part_min      (i_part_min),
       .i_part_max      (i_part_max),
-      .i_charge_valid  (grant_valid),
-      .i_charge_onehot (grant_onehot),
+      .i_charge_valid  (charge_valid),
+      .i_charge_onehot (charge_onehot),
       .i_credit_valid  (i_credit_valid),
       .i_credit_part   (i_credit_part),
       .i_trk_free_valid(i_trk_free_valid),
       .i_trk_free_part (i_trk_free_part),
-      .o_quota_ok      (quota_ok)
+      .o_quota_ok      (quota_ok),
+      .o_int_ok        (int_ok),
+      .o_below_min     (below_min),
+      .o_all_free      (all_free)
   );
 
   // ---------------------------------------------------------------------------
@@ -180,12 +220,20 @@ module dbl_ingress
 
   part_vec_t part_blocked;
   logic      out_ready;
+  logic      first_served;
+  logic      int_waiting;
 
-  // No partition is held back
-  assign part_blocked = '0;
+  // Internal operations follow replays and go ahead of new requests
+  assign int_take     = int_valid && o_replay_ready && !i_replay_valid && int_ok;
+  assign first_served = i_replay_valid || int_take;
+
+  // While an internal operation waits for a shared tracker, only partitions
+  // below their minimum are granted, so the next shared tracker goes to it.
+  assign int_waiting  = int_valid && !int_ok;
+  assign part_blocked = i_part_hold | {PARTITIONS{i_adm_stop}} | (int_waiting ? ~below_min : '0);
 
   // The output stage takes a grant when it could take a replay
-  assign out_ready = o_replay_ready;
+  assign out_ready    = o_replay_ready;
 
   dbl_ingress_arb u_arb (
       .i_clk           (i_clk),
@@ -197,7 +245,7 @@ module dbl_ingress
       .i_quota_ok      (quota_ok),
       .i_part_blocked  (part_blocked),
       .i_out_ready     (out_ready),
-      .i_replay_valid  (i_replay_valid),
+      .i_replay_valid  (first_served),
       .i_rsp_done_valid(i_rsp_done_valid),
       .i_rsp_done_beats(i_rsp_done.beats),
       .o_grant_valid   (grant_valid),
@@ -220,12 +268,30 @@ module dbl_ingress
       .i_replay_trk       (i_replay_trk),
       .i_replay_gen       (i_replay_gen),
       .i_replay_err       (i_replay_err),
+      .i_int_take         (int_take),
+      .i_int_slot         (int_slot),
       .o_read_onehot      (read_onehot),
       .i_read_req         (read_req),
       .o_adm_valid        (o_adm_valid),
       .i_adm_ready        (i_adm_ready),
       .o_adm_req          (o_adm_req)
   );
+
+  // ---------------------------------------------------------------------------
+  // Idle report
+  // ---------------------------------------------------------------------------
+
+  logic idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b0;
+    end else begin
+      idle_r <= all_free && !o_adm_valid && !i_replay_valid;
+    end
+  end
+
+  assign o_ingress_idle = idle_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -242,6 +308,12 @@ module dbl_ingress
   a_replay_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_replay_valid |-> !free[i_replay_slot] && !pending[i_replay_slot]);
+
+  a_internal_not_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_slot_internal & (pending | free)) == '0);
+
+  a_int_one_charge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(int_take && grant_valid));
 `endif
 
 endmodule

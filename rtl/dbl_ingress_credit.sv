@@ -24,7 +24,14 @@ module dbl_ingress_credit
     input part_t i_trk_free_part,
 
     // Partitions that may take a credit
-    output logic [PARTITIONS-1:0] o_quota_ok
+    output logic [PARTITIONS-1:0] o_quota_ok,
+
+    // Internal operation may take a shared credit, partitions below minimum
+    output logic                  o_int_ok,
+    output logic [PARTITIONS-1:0] o_below_min,
+
+    // Every credit returned
+    output logic o_all_free
 );
 
   // ---------------------------------------------------------------------------
@@ -63,6 +70,11 @@ module dbl_ingress_credit
   part_vec_t                  use_self_r;
   part_vec_t                  use_below_r;
   part_vec_t                  use_above_r;
+  logic                       int_none_r;
+  logic                       int_above_r;
+  logic                       charged_above_r;
+  part_vec_t                  below_min_r;
+  logic                       all_free_r;
 
   // ---------------------------------------------------------------------------
   // Quota
@@ -118,6 +130,16 @@ module dbl_ingress_credit
     end
   end
 
+  // An internal operation ignores every maximum and takes only a tracker
+  // that no minimum reserves. A charge to a partition below its minimum
+  // lowers free and reserved trackers alike, so only a charge above the
+  // minimum needs its own version.
+  logic int_none_nxt;
+  logic int_above_nxt;
+
+  assign int_none_nxt  = free_wide > reserve;
+  assign int_above_nxt = free_wide > reserve + reserve_t'(1);
+
   assign charge_part = encode_part(i_charge_onehot);
   assign charge_below = |(i_charge_onehot & below_min);
 
@@ -140,6 +162,11 @@ module dbl_ingress_credit
       use_self_r    <= '0;
       use_below_r   <= '0;
       use_above_r   <= '0;
+      int_none_r      <= 1'b0;
+      int_above_r     <= 1'b0;
+      charged_above_r <= 1'b0;
+      below_min_r     <= '0;
+      all_free_r      <= 1'b0;
     end else begin
       for (int p = 0; p < PARTITIONS; p++) begin
         held_r[p] <= held_r[p]
@@ -157,8 +184,17 @@ module dbl_ingress_credit
       use_self_r <= i_charge_valid ? i_charge_onehot : '0;
       use_below_r <= (i_charge_valid && charge_below) ? ~i_charge_onehot : '0;
       use_above_r <= (i_charge_valid && !charge_below) ? ~i_charge_onehot : '0;
+      int_none_r      <= int_none_nxt;
+      int_above_r     <= int_above_nxt;
+      charged_above_r <= i_charge_valid && !charge_below;
+      below_min_r     <= below_min;
+      all_free_r      <= free_trk_r == held_t'(TRACKERS);
     end
   end
+
+  assign o_int_ok    = charged_above_r ? int_above_r : int_none_r;
+  assign o_below_min = below_min_r;
+  assign o_all_free  = all_free_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

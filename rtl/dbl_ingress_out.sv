@@ -22,6 +22,10 @@ module dbl_ingress_out
     input  logic  [1:0] i_replay_gen,
     input  logic        i_replay_err,
 
+    // Internal operation taken
+    input logic  i_int_take,
+    input slot_t i_int_slot,
+
     // Slot table read
     output logic [POOL_SLOTS-1:0] o_read_onehot,
     input  req_t                  i_read_req,
@@ -66,14 +70,18 @@ module dbl_ingress_out
   req_t record;
 
   assign replay_take   = i_replay_valid && o_replay_ready;
-  assign take          = replay_take || i_grant_valid;
+  assign take          = replay_take || i_grant_valid || i_int_take;
   assign leave         = out_valid_r && i_adm_ready;
-  // The grant is empty while a replay is offered, so the two selects are merged
-  assign o_read_onehot = i_grant_slot_onehot | (i_replay_valid ? decode_slot(i_replay_slot) : '0);
+  // The grant is empty while a replay or an internal operation is taken, and
+  // an internal operation waits while a replay is offered, so the three
+  // selects are merged.
+  assign o_read_onehot = i_grant_slot_onehot | (i_replay_valid ? decode_slot(i_replay_slot) : '0) |
+                         (i_int_take ? decode_slot(i_int_slot) : '0);
 
   always_comb begin
     record        = i_read_req;
-    record.slot   = i_grant_slot | (i_replay_valid ? i_replay_slot : '0);
+    record.slot   = i_grant_slot | (i_replay_valid ? i_replay_slot : '0) |
+                    (i_int_take ? i_int_slot : '0);
     record.replay = i_replay_valid;
     record.trk    = i_replay_valid ? i_replay_trk : '0;
     record.gen    = i_replay_valid ? i_replay_gen : '0;
@@ -141,7 +149,11 @@ module dbl_ingress_out
 
   a_grant_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grant_valid |-> o_replay_ready && !i_replay_valid);
+    i_grant_valid |-> o_replay_ready && !i_replay_valid && !i_int_take);
+
+  a_int_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_int_take |-> o_replay_ready && !i_replay_valid);
 `endif
 
 endmodule

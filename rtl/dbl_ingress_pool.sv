@@ -23,6 +23,20 @@ module dbl_ingress_pool
     // Slice ready to accept
     input logic i_enable,
 
+    // Internal Clean-Invalidate from the region walker
+    input  logic  i_walk_op_valid,
+    output logic  o_walk_op_ready,
+    input  addr_t i_walk_op_addr,
+    input  dom_t  i_walk_op_dom,
+    output logic  o_walk_op_done,
+
+    // Internal operations waiting for admission
+    output logic                  o_int_valid,
+    output slot_t                 o_int_slot,
+    output part_t                 o_int_part,
+    input  logic                  i_int_take,
+    output logic [POOL_SLOTS-1:0] o_slot_internal,
+
     // Domain table
     input part_t [DOMAINS-1:0] i_dom_part,
 
@@ -61,8 +75,16 @@ module dbl_ingress_pool
 
   localparam int unsigned POOL_W = BEAT_W + BE_W;
   localparam int unsigned OP_W = $bits(op_e);
+  localparam int unsigned COUNT_W = SLOT_W + 1;
+
+  // Slots the request port leaves to the walker
+  localparam int unsigned WALK_SLOTS = (POOL_SLOTS >= 32) ? 4 : 1;
+  localparam int unsigned WALK_W = $clog2(WALK_SLOTS + 1);
+  localparam int unsigned INT_W = SLOT_W + PART_W;
 
   typedef logic [POOL_SLOTS-1:0] slot_vec_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [WALK_W-1:0] walk_cnt_t;
   typedef logic [1:0] beat_cnt_t;
   typedef logic [OP_W-1:0] op_bits_t;
 
@@ -74,6 +96,13 @@ module dbl_ingress_pool
     lowest_slot = '0;
     for (int s = POOL_SLOTS - 1; s >= 0; s--) begin
       if (vec[s]) lowest_slot = slot_t'(s);
+    end
+  endfunction
+
+  function automatic slot_t highest_slot(slot_vec_t vec);
+    highest_slot = '0;
+    for (int s = 0; s < POOL_SLOTS; s++) begin
+      if (vec[s]) highest_slot = slot_t'(s);
     end
   endfunction
 
@@ -98,6 +127,14 @@ module dbl_ingress_pool
   slot_vec_t free_nxt;
   slot_t     alloc_slot_r;
   logic      alloc_avail_r;
+  count_t    free_count_r;
+
+  // Walker slots
+  slot_t     walk_slot_r;
+  logic      walk_ready_r;
+  walk_cnt_t walk_held_r;
+  slot_vec_t internal_r;
+  logic      walk_done_r;
 
   // Slot table
   op_e       slot_op_r       [POOL_SLOTS];
@@ -193,11 +230,20 @@ module dbl_ingress_pool
   slot_vec_t alloc_onehot;
   slot_vec_t release_onehot;
   slot_vec_t avail;
+  logic      walk_take;
+  logic      internal_free;
+  count_t    avail_count;
+  walk_cnt_t walk_held_nxt;
+  count_t    walk_reserve;
+
+  assign walk_take     = i_walk_op_valid && walk_ready_r;
+  assign internal_free = i_rsp_done_valid && internal_r[i_rsp_done_slot];
 
   always_comb begin
     alloc_onehot   = '0;
     release_onehot = '0;
     if (first) alloc_onehot[alloc_slot_r] = 1'b1;
+    if (walk_take) alloc_onehot[walk_slot_r] = 1'b1;
     if (i_rsp_done_valid) release_onehot[i_rsp_done_slot] = 1'b1;
   end
 
@@ -205,21 +251,68 @@ module dbl_ingress_pool
   // response path out of the ready register.
   assign avail         = free_r & ~alloc_onehot;
   assign free_nxt      = avail | release_onehot;
-  assign req_ready_nxt = i_enable && (in_burst_nxt || (|avail));
+  assign avail_count   = free_count_r - count_t'(first) - count_t'(walk_take);
+
+  // The port leaves WALK_SLOTS slots to the walker, because requests that
+  // wait in their queues during a refresh would otherwise fill the pool and
+  // stop the walk. The port takes the lowest free slot and the walker the
+  // highest, and they differ whenever both are ready.
+  assign walk_held_nxt = walk_held_r + walk_cnt_t'(walk_take) - walk_cnt_t'(internal_free);
+  assign walk_reserve  = count_t'(WALK_SLOTS) - count_t'(walk_held_nxt);
+  assign req_ready_nxt = i_enable && (in_burst_nxt || (avail_count > walk_reserve));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_r        <= '1;
+      free_count_r  <= count_t'(POOL_SLOTS);
       req_ready_r   <= 1'b0;
       alloc_slot_r  <= '0;
       alloc_avail_r <= 1'b0;
+      walk_slot_r   <= '0;
+      walk_ready_r  <= 1'b0;
+      walk_held_r   <= '0;
+      internal_r    <= '0;
+      walk_done_r   <= 1'b0;
     end else begin
       free_r        <= free_nxt;
+      free_count_r  <= avail_count + count_t'(i_rsp_done_valid);
       req_ready_r   <= req_ready_nxt;
       alloc_slot_r  <= lowest_slot(avail);
       alloc_avail_r <= |avail;
+      walk_slot_r   <= highest_slot(avail);
+      walk_ready_r  <= (avail_count != '0) && (walk_held_nxt < walk_cnt_t'(WALK_SLOTS));
+      walk_held_r   <= walk_held_nxt;
+      internal_r    <= (internal_r & ~release_onehot) | (walk_take ? slot_vec_t'(1) << walk_slot_r : '0);
+      walk_done_r   <= internal_free;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Internal operations waiting for admission
+  // ---------------------------------------------------------------------------
+
+  logic              int_full;
+  logic              int_empty;
+  logic [INT_W-1:0]  int_head;
+  logic [WALK_W-1:0] int_count;
+  part_t             walk_part;
+
+  assign walk_part = i_dom_part[i_walk_op_dom];
+
+  dbl_fifo #(
+      .WIDTH(INT_W),
+      .DEPTH(WALK_SLOTS)
+  ) u_internal (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (walk_take),
+      .i_data ({walk_slot_r, walk_part}),
+      .o_full (int_full),
+      .i_pop  (i_int_take),
+      .o_data (int_head),
+      .o_empty(int_empty),
+      .o_count(int_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Slot table
@@ -232,6 +325,15 @@ module dbl_ingress_pool
       slot_dom_r[alloc_slot_r]  <= i_req_domain;
       slot_id_r[alloc_slot_r]   <= i_req_id;
       slot_part_r[alloc_slot_r] <= port_part;
+    end
+    if (walk_take) begin
+      slot_op_r[walk_slot_r]        <= OP_CLEAN_INV;
+      slot_addr_r[walk_slot_r]      <= i_walk_op_addr;
+      slot_dom_r[walk_slot_r]       <= i_walk_op_dom;
+      slot_id_r[walk_slot_r]        <= '0;
+      slot_part_r[walk_slot_r]      <= walk_part;
+      slot_full_r[walk_slot_r]      <= 1'b0;
+      slot_malformed_r[walk_slot_r] <= 1'b0;
     end
     if (last) begin
       slot_full_r[beat_slot]      <= req_full;
@@ -281,6 +383,13 @@ module dbl_ingress_pool
   assign o_free       = free_r;
   assign o_malformed  = malformed_r;
 
+  assign o_walk_op_ready = walk_ready_r;
+  assign o_walk_op_done  = walk_done_r;
+  assign o_int_valid     = !int_empty;
+  assign o_int_slot      = int_head[INT_W-1:PART_W];
+  assign o_int_part      = int_head[PART_W-1:0];
+  assign o_slot_internal = internal_r;
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -293,6 +402,27 @@ module dbl_ingress_pool
   a_ready_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_req_ready && !in_burst_r |-> alloc_avail_r && free_r[alloc_slot_r]);
+
+  a_walk_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_take |-> free_r[walk_slot_r] && !(first && (walk_slot_r == alloc_slot_r)));
+
+  a_walk_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(internal_r) == int'(walk_held_r));
+
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(free_r) == int'(free_count_r));
+
+  a_internal_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walk_take && int_full));
+
+  a_internal_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int_count <= walk_held_r);
+
+  a_walk_op_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_op_valid && !o_walk_op_ready |=> i_walk_op_valid);
 `endif
 
 endmodule
