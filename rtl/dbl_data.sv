@@ -43,6 +43,9 @@ module dbl_data
     output logic o_mark_valid,
     output seq_t o_mark_seq,
 
+    // Slots of internal operations
+    input logic [POOL_SLOTS-1:0] i_slot_internal,
+
     // Upstream response channel
     output logic    o_rsp_valid,
     input  logic    i_rsp_ready,
@@ -511,6 +514,7 @@ module dbl_data
       .i_fwd_status    (fwd_status),
       .i_fwd_slot      (fwd1_slot_r),
       .i_fwd_data      (fwd_data),
+      .i_slot_internal (i_slot_internal),
       .o_rsp_valid     (o_rsp_valid),
       .i_rsp_ready     (i_rsp_ready),
       .o_rsp_id        (o_rsp_id),

@@ -28,6 +28,9 @@ module dbl_data_rsp
     input slot_t                    i_fwd_slot,
     input beat_t   [LINE_BEATS-1:0] i_fwd_data,
 
+    // Slots of internal operations, never answered on the port
+    input logic [POOL_SLOTS-1:0] i_slot_internal,
+
     // Upstream response channel
     output logic    o_rsp_valid,
     input  logic    i_rsp_ready,
@@ -58,6 +61,8 @@ module dbl_data_rsp
   localparam int unsigned PF_DEPTH = 2;
   localparam int unsigned PF_CNT_W = $clog2(PF_DEPTH + 1);
 
+  typedef logic [POOL_SLOTS-1:0] slot_vec_t;
+
   rec_t cmd_rec;
   rec_t fwd_rec;
   rec_t stage_head;
@@ -83,6 +88,23 @@ module dbl_data_rsp
       };
 
   // ---------------------------------------------------------------------------
+  // Internal operations
+  // ---------------------------------------------------------------------------
+
+  // A record of an internal slot is dropped before the buffer, because the
+  // operation reserved no response room. Its completion waits in drop_r for a
+  // cycle without a port completion.
+  logic cmd_valid;
+  logic fwd_valid;
+  logic cmd_drop;
+  logic fwd_drop;
+
+  assign cmd_drop  = i_cmd_valid && i_slot_internal[i_cmd_slot];
+  assign fwd_drop  = i_fwd_valid && i_slot_internal[i_fwd_slot];
+  assign cmd_valid = i_cmd_valid && !cmd_drop;
+  assign fwd_valid = i_fwd_valid && !fwd_drop;
+
+  // ---------------------------------------------------------------------------
   // Producer staging
   // ---------------------------------------------------------------------------
 
@@ -96,12 +118,12 @@ module dbl_data_rsp
     if (!i_rst_n) begin
       fwd_valid_r <= 1'b0;
     end else begin
-      fwd_valid_r <= i_fwd_valid;
+      fwd_valid_r <= fwd_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_fwd_valid) begin
+    if (fwd_valid) begin
       fwd_rec_r <= fwd_rec;
     end
   end
@@ -113,7 +135,7 @@ module dbl_data_rsp
   logic [STAGE_CNT_W-1:0] stage_count;
   logic                   bypass;
 
-  assign stage_push = i_cmd_valid && !bypass;
+  assign stage_push = cmd_valid && !bypass;
   assign stage_pop  = !fwd_valid_r && !stage_empty;
 
   dbl_fifo #(
@@ -236,7 +258,7 @@ module dbl_data_rsp
   // A command result goes straight to the output register only when nothing
   // older is waiting anywhere in the buffer.
   assign buf_idle = pf_empty && !rd_pending_r && (buf_count_r == '0) && stage_empty && !fwd_valid_r;
-  assign bypass = out_free && buf_idle && i_cmd_valid;
+  assign bypass = out_free && buf_idle && cmd_valid;
   assign pf_pop = out_free && !pf_empty;
   assign out_load = pf_pop || bypass;
   assign load_rec = pf_empty ? cmd_rec : pf_head;
@@ -279,19 +301,42 @@ module dbl_data_rsp
 
   logic      done_valid_r;
   rsp_done_t done_r;
+  slot_vec_t drop_r;
+  logic      port_done;
+  logic      drop_report;
+  slot_t     drop_slot;
+  slot_vec_t drop_new;
+
+  assign port_done   = out_take && out_last_r;
+  assign drop_report = !port_done && (drop_r != '0);
+
+  always_comb begin
+    drop_slot = '0;
+    for (int s = POOL_SLOTS - 1; s >= 0; s--) begin
+      if (drop_r[s]) drop_slot = slot_t'(s);
+    end
+    drop_new = '0;
+    if (cmd_drop) drop_new[i_cmd_slot] = 1'b1;
+    if (fwd_drop) drop_new[i_fwd_slot] = 1'b1;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_valid_r <= 1'b0;
+      drop_r       <= '0;
     end else begin
-      done_valid_r <= out_take && out_last_r;
+      done_valid_r <= port_done || drop_report;
+      drop_r       <= (drop_r & ~(drop_report ? slot_vec_t'(1) << drop_slot : '0)) | drop_new;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (out_take && out_last_r) begin
+    if (port_done) begin
       done_r.slot  <= out_slot_r;
       done_r.beats <= out_two_r ? 2'd2 : 2'd1;
+    end else if (drop_report) begin
+      done_r.slot  <= drop_slot;
+      done_r.beats <= 2'd0;
     end
   end
 
@@ -321,6 +366,12 @@ module dbl_data_rsp
     @(posedge i_clk) disable iff (!i_rst_n)
     o_rsp_valid && i_rsp_ready && !o_rsp_last |=> o_rsp_valid && o_rsp_last
   );
+
+  a_drop_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (drop_r & drop_new) == '0);
+
+  a_drop_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cmd_drop && fwd_drop));
 
   a_stage_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(stage_push && stage_full));
