@@ -224,6 +224,34 @@ module dbl_top
   events_t                          mshr_events;
   events_t                          events;
 
+  // Region walker, refresh and counters
+  logic [PARTITIONS-1:0]            part_hold;
+  logic                             adm_stop;
+  logic                             ingress_idle;
+  logic                             walk_op_valid;
+  logic                             walk_op_ready;
+  addr_t                            walk_op_addr;
+  dom_t                             walk_op_dom;
+  logic                             walk_op_done;
+  logic [POOL_SLOTS-1:0]            slot_internal;
+  logic                             walk_rd_valid;
+  logic                             walk_rd_ready;
+  fptr_t                            walk_rd_fptr;
+  logic                             walk_rsp_valid;
+  logic                             walk_rsp_line;
+  addr_t                            walk_rsp_addr;
+  dom_t                             walk_rsp_dom;
+  logic                             walk_all;
+  logic                             walk_busy;
+  logic                             refresh_cmd;
+  logic                             refresh_busy;
+  logic                             key_request;
+  logic [CNT_W-1:0]                 conflict_count;
+  logic                             dom_cnt_rd_valid;
+  dom_t                             dom_cnt_rd_dom;
+  logic                             dom_cnt_rsp_valid;
+  logic [CNT_W-1:0]                 dom_cnt_rsp_data;
+
   assign clear_done = tag_clear_done & repl_clear_done;
   assign enable     = clear_done & keys_valid;
   assign events     = tag_events | repl_events | mshr_events;
@@ -249,6 +277,15 @@ module dbl_top
     .i_part_weight    (part_weight),
     .i_part_min       (part_min),
     .i_part_max       (part_max),
+    .i_part_hold      (part_hold),
+    .i_adm_stop       (adm_stop),
+    .o_ingress_idle   (ingress_idle),
+    .i_walk_op_valid  (walk_op_valid),
+    .o_walk_op_ready  (walk_op_ready),
+    .i_walk_op_addr   (walk_op_addr),
+    .i_walk_op_dom    (walk_op_dom),
+    .o_walk_op_done   (walk_op_done),
+    .o_slot_internal  (slot_internal),
     .i_replay_valid   (replay_valid),
     .o_replay_ready   (replay_ready),
     .i_replay_slot    (replay_slot),
@@ -503,6 +540,7 @@ module dbl_top
     .o_pool_rd_slot   (pool_rd_slot),
     .i_pool_rd_data   (pool_rd_data),
     .i_pool_rd_be     (pool_rd_be),
+    .i_slot_internal  (slot_internal),
     .o_wbb_wr_valid   (wbb_wr_valid),
     .o_wbb_wr         (wbb_wr),
     .o_mark_valid     (mark_valid),
@@ -549,6 +587,31 @@ module dbl_top
     .o_key_commit         (key_commit),
     .i_keys_valid         (keys_valid),
     .i_shadow_committed   (shadow_committed),
+    .o_refresh_cmd        (refresh_cmd),
+    .i_refresh_busy       (refresh_busy),
+    .i_key_request        (key_request),
+    .i_walk_all           (walk_all),
+    .o_walk_busy          (walk_busy),
+    .i_conflict_count     (conflict_count),
+    .o_dom_cnt_rd_valid   (dom_cnt_rd_valid),
+    .o_dom_cnt_rd_dom     (dom_cnt_rd_dom),
+    .i_dom_cnt_rsp_valid  (dom_cnt_rsp_valid),
+    .i_dom_cnt_rsp_data   (dom_cnt_rsp_data),
+    .i_lock_valid         (lock_valid),
+    .i_lock_fptr          (lock_fptr),
+    .o_walk_rd_valid      (walk_rd_valid),
+    .i_walk_rd_ready      (walk_rd_ready),
+    .o_walk_rd_fptr       (walk_rd_fptr),
+    .i_walk_rsp_valid     (walk_rsp_valid),
+    .i_walk_rsp_line      (walk_rsp_line),
+    .i_walk_rsp_addr      (walk_rsp_addr),
+    .i_walk_rsp_dom       (walk_rsp_dom),
+    .o_walk_op_valid      (walk_op_valid),
+    .i_walk_op_ready      (walk_op_ready),
+    .o_walk_op_addr       (walk_op_addr),
+    .o_walk_op_dom        (walk_op_dom),
+    .i_walk_op_done       (walk_op_done),
+    .o_part_hold          (part_hold),
     .i_clear_done         (clear_done),
     .i_events             (events),
     .i_rd_err             (rd_err),
@@ -557,6 +620,42 @@ module dbl_top
     .i_malformed          (malformed),
     .o_irq                (o_irq)
   );
+
+  // ---------------------------------------------------------------------------
+  // Stand-ins for the refresh sequencer and the replacement ports
+  // ---------------------------------------------------------------------------
+
+  // Refresh sequencer ties
+  assign adm_stop       = 1'b0;
+  assign walk_all       = 1'b0;
+  assign refresh_busy   = 1'b0;
+  assign key_request    = 1'b0;
+
+  // Replacement ties
+  assign conflict_count = '0;
+  assign walk_rd_ready  = 1'b1;
+  assign walk_rsp_line  = 1'b0;
+  assign walk_rsp_addr  = '0;
+  assign walk_rsp_dom   = '0;
+  assign dom_cnt_rsp_data = '0;
+
+  // Lookups and counter reads are answered one cycle later, so a walk and a
+  // counter read end.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_rsp_valid    <= 1'b0;
+      dom_cnt_rsp_valid <= 1'b0;
+    end else begin
+      walk_rsp_valid    <= walk_rd_valid;
+      dom_cnt_rsp_valid <= dom_cnt_rd_valid;
+    end
+  end
+
+  // Read by the refresh sequencer and the replacement unit, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_stand_in;
+  assign unused_stand_in = ^{ingress_idle, walk_busy, refresh_cmd, dom_cnt_rd_dom, walk_rd_fptr};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Assertions
