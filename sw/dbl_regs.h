@@ -46,6 +46,7 @@
 #define DBL_CNT_REFRESHES           0x0824u
 #define DBL_CNT_MEM_ERRORS          0x0828u
 #define DBL_CNT_STASHES             0x082Cu
+#define DBL_CNT_DOMAIN_CONFLICTS(d) (0x0C00u + 4u * (d))
 
 // -----------------------------------------------------------------------------
 // Constants
