@@ -78,6 +78,24 @@ against the line address at acceptance: a new request is blocked behind the
 youngest unadmitted slot with the same address, and is released when that
 slot is admitted.
 
+An internal Clean-Invalidate of the region walker (``i_walk_op_*``) takes a
+pool slot of its own and waits in a four-entry queue beside the partition
+queues. It is admitted after replays and before new requests, takes no
+response room and never joins the same-address order. Its slot is flagged in
+``o_slot_internal`` until ``dbl_data`` reports it done, and the release
+pulses ``o_walk_op_done``.
+
+An internal operation is charged one tracker credit, because its decision
+allocates a tracker like any Clean-Invalidate. The credit is counted against
+the partition that ``DOMAIN_PART`` gives its domain when the walker hands it
+over, since credit returns name a partition. It is taken only while the free
+trackers exceed the sum of unused minimums, and no maximum applies to it.
+It therefore never waits on a partition at its maximum and never takes a
+tracker that a minimum reserves. While it waits for a tracker, new requests
+are granted only to partitions below their minimum, so the next shared
+tracker that frees goes to it. A partition whose count an internal operation
+raises past its maximum admits nothing new until the credit returns.
+
 3. Index Stages
 ===============
 
@@ -565,12 +583,42 @@ Module                  Contents
 ======================  ======================================================
 
 ``dbl_ingress_credit`` takes at most one charge a cycle (``i_charge_valid``
-with ``i_charge_onehot``), which today is the grant, and returns the
-partitions that may take a credit (``o_quota_ok``). A partition is eligible
-only in ``dbl_ingress_arb``, when its queue holds a request, its head is not
+with ``i_charge_onehot``), either the grant or an internal operation, and
+returns the partitions that may take a credit (``o_quota_ok``) and whether an
+internal operation may take one (``o_int_ok``). A partition is eligible only
+in ``dbl_ingress_arb``, when its queue holds a request, its head is not
 blocked by the same-address order, its quota allows a credit, the response
-room of its head is available and ``i_part_blocked`` is low for it. The top
-ties ``i_part_blocked`` low.
+room of its head is available and ``i_part_blocked`` is low for it.
+``i_part_blocked`` is set for the partitions in ``i_part_hold``, for all
+partitions while ``i_adm_stop`` is high, and for the partitions at or above
+their minimum while an internal operation waits for a credit. Replays and
+internal operations are admitted whatever ``i_part_hold`` and ``i_adm_stop``
+show.
+
+The request port leaves ``WALK_SLOTS`` pool slots to the walker (4, or 1 at
+the formal size). ``o_req_ready`` falls when no more than the walker's unused
+share is free, because requests that wait in their queues during a refresh
+would otherwise fill the pool and stop the walk. The port allocates the
+lowest free slot and the walker the highest, and both are registered from the
+same free vector, so they differ whenever both are ready. A free count and a
+count of walker slots are kept as registers beside the free vector.
+
+The table below gives the ports added for the walker and the refresh.
+
+=====================  =========  ============  ===========================================
+Port                   Direction  Width         Description
+=====================  =========  ============  ===========================================
+``i_part_hold``        in         PARTITIONS    No new request of these partitions
+``i_adm_stop``         in         1             No new request of any partition
+``o_ingress_idle``     out        1             Every credit returned, nothing at the
+                                                output, no replay offered (registered)
+``i_walk_op_valid``    in         1             Internal Clean-Invalidate offered
+``o_walk_op_ready``    out        1             A walker slot is free (registered)
+``i_walk_op_addr``     in         ``addr_t``    Line address
+``i_walk_op_dom``      in         ``dom_t``     Domain
+``o_walk_op_done``     out        1             Pulse, one internal slot released
+``o_slot_internal``    out        POOL_SLOTS    Slots that hold internal operations
+=====================  =========  ============  ===========================================
 
 Each partition queue is first in, first out, so a blocked head holds back its
 own partition only. Weighted round-robin interleaves grants and starts its
@@ -622,7 +670,10 @@ reported two cycles after its command issues. Fill beats go first on their
 bank, so ``o_rbeat_ready`` is low for at most one cycle at a time. The
 response buffer keeps one record per response, and forwarded responses take
 its write port ahead of command results, which wait in a four-entry staging
-queue.
+queue. A record whose slot is set in ``i_slot_internal`` is dropped before
+the staging queue, because an internal operation holds no response room. Its
+slot waits in a vector and is reported on ``o_rsp_done`` with zero beats in
+the next cycle without a port completion, lowest slot first.
 
 9.6 Trackers
 ------------
@@ -634,6 +685,69 @@ returned. A partial-write primary replays its own slot first, from the head of
 its chain. Waiters replay with ``err`` whenever the primary was answered
 MEM_ERR, and an installed entry is released before they replay. An uncached
 write takes a WBB entry only in a cycle without an install-engine allocation.
+
+9.7 Registers and region walker
+-------------------------------
+
+``dbl_csr`` decodes an access in its setup cycle and registers the read data
+and PSLVERR, so every access ends in its first access cycle. A read of
+``CNT_DOMAIN_CONFLICTS`` sends ``o_dom_cnt_rd_valid`` in the setup cycle,
+drops ``o_apb_pready`` for the access phase and raises it in the cycle after
+``i_dom_cnt_rsp_valid``, with the answer as read data. An answer one to four
+cycles after the read therefore gives one to four wait states.
+``CNT_CONFLICTS`` reads ``i_conflict_count`` from the replacement unit, and
+``CNT_REFRESHES`` counts ``i_events.refresh``. ``o_refresh_cmd`` pulses in
+the cycle after a ``COMMAND`` write with bit 0 set. ``IRQ_STATUS.KEY_REQUEST``
+is set in every cycle in which ``i_key_request`` is high, so a clear while
+the request stays high has no effect.
+
+The region walker (``dbl_csr_walk``) receives the regions that a legal
+``PART_REGIONS`` write removes, with the writing partition, and the
+``i_walk_all`` pulse, which queues all 16 regions. A queued region waits in a
+bitmap until the walker is idle and ``i_clear_done`` is high, and the lowest
+waiting region is walked next. The walk of a region steps through the states
+in the table below.
+
+===========  =============================================  =======================================
+State        Work                                           Leaves when
+===========  =============================================  =======================================
+``IDLE``     Picks the lowest waiting region                A region waits and the clear has ended
+``DRAIN``    Holds admission of the removing partition      No tracker lock names an entry of the
+             (none for a refresh walk)                      region, checked in a registered compare
+``SCAN``     Asks ``dbl_repl`` for each entry in            The last entry is asked for
+             ascending order, and queues each valid line
+             as an internal Clean-Invalidate
+``FINISH``   Waits for lookups, queued lines and issued     Nothing is outstanding
+             operations
+===========  =============================================  =======================================
+
+Lookups in flight and lines waiting for admission share four places, so a
+lookup answer always finds room and at most four lookups are outstanding.
+Operations are counted from their handshake to ``i_walk_op_done``.
+``o_walk_busy`` and ``STATUS.WALK_BUSY`` are high while a region waits or is
+walked. A ``PART_REGIONS`` write that adds a region in that set returns
+PSLVERR. A region removed again while it is walked is queued once more, and a
+refresh walk also queues the region being walked, so such a region is walked
+twice. The table below gives the walker's ports.
+
+=====================  =========  ============  ===========================================
+Port                   Direction  Width         Description
+=====================  =========  ============  ===========================================
+``i_remove_valid``     in         1             Legal ``PART_REGIONS`` write in its access
+                                                phase
+``i_remove_regions``   in         REGIONS       Regions the write clears
+``i_remove_part``      in         ``part_t``    Partition written
+``i_walk_all``         in         1             Pulse, walk all regions
+``i_lock_valid``       in         TRACKERS      Tracker holds an entry
+``i_lock_fptr``        in         ``fptr_t``    Entry held, per tracker
+``o_walk_rd_*``        out                      Entry lookup, valid/ready
+``i_walk_rsp_*``       in                       Lookup answer in request order
+``o_walk_op_*``        out                      Internal Clean-Invalidate, valid/ready
+``i_walk_op_done``     in         1             Pulse, one operation completed
+``o_part_hold``        out        PARTITIONS    Partition held in ``DRAIN``
+``o_walk_regions``     out        REGIONS       Regions waiting or walked
+``o_walk_busy``        out        1             Walker busy
+=====================  =========  ============  ===========================================
 
 10. Conflict Model
 ==================
