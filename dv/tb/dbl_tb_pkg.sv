@@ -694,6 +694,19 @@ package dbl_tb_pkg;
     endtask
 
     task set_regions(int part, logic [15:0] bitmap);
+      // Region walker: a region removed earlier can be added once its walk ends
+      logic [31:0] status;
+      int polls;
+      if ((bitmap & ~model.part_regions[part]) != '0) begin
+        polls = 0;
+        apb_read(REG_STATUS, status);
+        while (status[4] && polls < 100000) begin
+          polls++;
+          repeat (8) @(posedge vif.clk);
+          apb_read(REG_STATUS, status);
+        end
+        if (status[4]) fail("STATUS.WALK_BUSY stays set before a region is added");
+      end
       apb_write(REG_PART_REGIONS + 16'(16 * part), {16'd0, bitmap});
       model.part_regions[part] = bitmap;
     endtask
