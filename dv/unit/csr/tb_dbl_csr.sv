@@ -68,6 +68,31 @@ module tb;
   addr_t                             wr_err_addr;
   logic                              malformed;
   logic                              irq;
+  logic                              refresh_cmd;
+  logic                              refresh_busy;
+  logic                              key_request;
+  logic                              walk_all;
+  logic                              walk_busy;
+  logic    [     CNT_W-1:0]          conflict_count;
+  logic                              dom_cnt_rd_valid;
+  dom_t                              dom_cnt_rd_dom;
+  logic                              dom_cnt_rsp_valid;
+  logic    [     CNT_W-1:0]          dom_cnt_rsp_data;
+  logic    [  TRACKERS-1:0]          lock_valid;
+  fptr_t   [  TRACKERS-1:0]          lock_fptr;
+  logic                              walk_rd_valid;
+  logic                              walk_rd_ready;
+  fptr_t                             walk_rd_fptr;
+  logic                              walk_rsp_valid;
+  logic                              walk_rsp_line;
+  addr_t                             walk_rsp_addr;
+  dom_t                              walk_rsp_dom;
+  logic                              walk_op_valid;
+  logic                              walk_op_ready;
+  addr_t                             walk_op_addr;
+  dom_t                              walk_op_dom;
+  logic                              walk_op_done;
+  logic    [PARTITIONS-1:0]          part_hold;
 
   dbl_csr u_dut (
       .i_clk               (clk),
@@ -97,6 +122,31 @@ module tb;
       .o_key_commit        (key_commit),
       .i_keys_valid        (keys_valid),
       .i_shadow_committed  (shadow_committed),
+      .o_refresh_cmd       (refresh_cmd),
+      .i_refresh_busy      (refresh_busy),
+      .i_key_request       (key_request),
+      .i_walk_all          (walk_all),
+      .o_walk_busy         (walk_busy),
+      .i_conflict_count    (conflict_count),
+      .o_dom_cnt_rd_valid  (dom_cnt_rd_valid),
+      .o_dom_cnt_rd_dom    (dom_cnt_rd_dom),
+      .i_dom_cnt_rsp_valid (dom_cnt_rsp_valid),
+      .i_dom_cnt_rsp_data  (dom_cnt_rsp_data),
+      .i_lock_valid        (lock_valid),
+      .i_lock_fptr         (lock_fptr),
+      .o_walk_rd_valid     (walk_rd_valid),
+      .i_walk_rd_ready     (walk_rd_ready),
+      .o_walk_rd_fptr      (walk_rd_fptr),
+      .i_walk_rsp_valid    (walk_rsp_valid),
+      .i_walk_rsp_line     (walk_rsp_line),
+      .i_walk_rsp_addr     (walk_rsp_addr),
+      .i_walk_rsp_dom      (walk_rsp_dom),
+      .o_walk_op_valid     (walk_op_valid),
+      .i_walk_op_ready     (walk_op_ready),
+      .o_walk_op_addr      (walk_op_addr),
+      .o_walk_op_dom       (walk_op_dom),
+      .i_walk_op_done      (walk_op_done),
+      .o_part_hold         (part_hold),
       .i_clear_done        (clear_done),
       .i_events            (events),
       .i_rd_err            (rd_err),
@@ -108,6 +158,115 @@ module tb;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Replacement unit stand-in
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned REGION_ENTRIES = ENTRIES / REGIONS;
+
+  bit              ent_valid    [ENTRIES];
+  addr_t           ent_addr     [ENTRIES];
+  dom_t            ent_dom      [ENTRIES];
+  int unsigned     rd_ready_pct;
+  int unsigned     op_ready_pct;
+  int unsigned     op_delay_max;
+  fptr_t           lookup_fptr  [$];
+  longint unsigned lookup_due   [$];
+  fptr_t           lookups_seen [$];
+  logic [CNT_W-1:0] m_dom_cnt   [DOMAINS];
+  int unsigned     cnt_delay;
+  longint unsigned cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Lookups are answered in order, one to three cycles after the request
+  always @(posedge clk) begin
+    longint unsigned due;
+    if (!rst_n) begin
+      lookup_fptr.delete();
+      lookup_due.delete();
+      walk_rsp_valid <= 1'b0;
+      walk_rd_ready  <= 1'b0;
+    end else begin
+      walk_rsp_valid <= 1'b0;
+      if (lookup_due.size() != 0 && lookup_due[0] <= cycle) begin
+        walk_rsp_valid <= 1'b1;
+        walk_rsp_line  <= ent_valid[lookup_fptr[0]];
+        walk_rsp_addr  <= ent_addr[lookup_fptr[0]];
+        walk_rsp_dom   <= ent_dom[lookup_fptr[0]];
+        void'(lookup_fptr.pop_front());
+        void'(lookup_due.pop_front());
+      end
+      if (walk_rd_valid && walk_rd_ready) begin
+        due = cycle + longint'($urandom_range(0, 2));
+        if (lookup_due.size() != 0 && lookup_due[$] > due) due = lookup_due[$];
+        lookup_fptr.push_back(walk_rd_fptr);
+        lookup_due.push_back(due);
+        lookups_seen.push_back(walk_rd_fptr);
+      end
+      walk_rd_ready <= $urandom_range(1, 100) <= rd_ready_pct;
+    end
+  end
+
+  // Counter reads are answered one to four cycles later
+  int unsigned cnt_wait;
+  dom_t        cnt_dom;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_wait          <= 0;
+      dom_cnt_rsp_valid <= 1'b0;
+    end else begin
+      dom_cnt_rsp_valid <= 1'b0;
+      if (dom_cnt_rd_valid) begin
+        cnt_wait <= cnt_delay;
+        cnt_dom  <= dom_cnt_rd_dom;
+      end else if (cnt_wait > 1) begin
+        cnt_wait <= cnt_wait - 1;
+      end else if (cnt_wait == 1) begin
+        cnt_wait          <= 0;
+        dom_cnt_rsp_valid <= 1'b1;
+        dom_cnt_rsp_data  <= m_dom_cnt[cnt_dom];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Admission stand-in
+  // ---------------------------------------------------------------------------
+
+  addr_t           ops_addr  [$];
+  dom_t            ops_dom   [$];
+  longint unsigned ops_due   [$];
+  int unsigned     ops_taken;
+  int unsigned     ops_done;
+
+  // Every taken operation completes after a random delay, one a cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ops_due.delete();
+      walk_op_ready <= 1'b0;
+      walk_op_done  <= 1'b0;
+    end else begin
+      walk_op_done <= 1'b0;
+      foreach (ops_due[i]) begin
+        if (ops_due[i] <= cycle) begin
+          ops_due.delete(i);
+          walk_op_done <= 1'b1;
+          ops_done++;
+          break;
+        end
+      end
+      if (walk_op_valid && walk_op_ready) begin
+        ops_addr.push_back(walk_op_addr);
+        ops_dom.push_back(walk_op_dom);
+        ops_due.push_back(cycle + longint'($urandom_range(1, op_delay_max)));
+        ops_taken++;
+      end
+      walk_op_ready <= $urandom_range(1, 100) <= op_ready_pct;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Reference model
@@ -127,6 +286,8 @@ module tb;
   longint unsigned m_err_addr;
   int unsigned     m_count      [        12];
   int unsigned     m_status_in;
+  int unsigned     m_walk_pending;
+  int unsigned     last_waits;
 
   int              errors;
   int              checks;
@@ -147,6 +308,7 @@ module tb;
     m_irq_enable = 0;
     m_err_addr   = 0;
     for (int c = 0; c < 12; c++) m_count[c] = 0;
+    m_walk_pending = 0;
   endtask
 
   function automatic bit mapped(int unsigned addr);
@@ -155,6 +317,7 @@ module tb;
     if (addr >= 32'h100 && addr <= 32'h1FC) return 1;
     if (addr >= 32'h400 && addr <= 32'h7FC) return 1;
     if (addr >= 32'h800 && addr <= 32'h82C) return 1;
+    if (addr >= 32'hC00 && addr <= 32'hFFC) return 1;
     return 0;
   endfunction
 
@@ -162,6 +325,7 @@ module tb;
     if (addr == 32'h00 || addr == 32'h04 || addr == 32'h10) return 1;
     if (addr == 32'h20 || addr == 32'h24) return 1;
     if (addr >= 32'h800 && addr <= 32'h82C) return 1;
+    if (addr >= 32'hC00 && addr <= 32'hFFC) return 1;
     return 0;
   endfunction
 
@@ -181,7 +345,7 @@ module tb;
           for (int q = 0; q < PARTITIONS; q++) begin
             if (q != p && (m_bitmap[q] & data & 32'hFFFF) != 0) return 0;
           end
-          return 1;
+          return (data & ~m_bitmap[p] & m_walk_pending) == 0;
         end
         4: return (data & 32'hF) != 0;
         8: begin
@@ -214,7 +378,10 @@ module tb;
     if (addr >= 32'h100 && addr <= 32'h1FC) begin
       p = (addr - 32'h100) / 16;
       case ((addr - 32'h100) % 16)
-        0:       m_bitmap[p] = data & 32'hFFFF;
+        0: begin
+          m_walk_pending |= m_bitmap[p] & ~data & 32'hFFFF;
+          m_bitmap[p] = data & 32'hFFFF;
+        end
         4:       m_weight[p] = data & 32'hF;
         8:       m_min[p] = data & 32'h3F;
         default: m_max[p] = data & 32'h3F;
@@ -232,7 +399,7 @@ module tb;
       return (EXP_TRACKERS << 24) | (EXP_ENTRIES_LOG2 << 16) | (EXP_WAYS << 8) | EXP_SETS_LOG2;
       32'h08: return (m_tie << 8) | (m_reloc << 4) | m_usable;
       32'h0C: return m_threshold;
-      32'h10: return m_status_in;
+      32'h10: return m_status_in | ((m_walk_pending != 0) ? 32'h10 : 0);
       32'h18: return m_irq_status;
       32'h1C: return m_irq_enable;
       32'h20: return int'(m_err_addr[31:0]);
@@ -249,7 +416,9 @@ module tb;
       endcase
     end
     if (addr >= 32'h400 && addr <= 32'h7FC) return m_dom_part[(addr-32'h400)/4];
+    if (addr == 32'h81C) return conflict_count;
     if (addr >= 32'h800 && addr <= 32'h82C) return m_count[(addr-32'h800)/4];
+    if (addr >= 32'hC00 && addr <= 32'hFFC) return m_dom_cnt[(addr-32'hC00)/4];
     return 0;
   endfunction
 
@@ -295,10 +464,14 @@ module tb;
     pwdata  = wdata;
     pstrb   = 4'(strb);
     @(negedge clk);
-    penable = 1'b1;
-    rdata   = prdata;
-    err     = pslverr;
-    check(pready == 1'b1 || !rst_n, "PREADY high in the access phase");
+    penable    = 1'b1;
+    last_waits = 0;
+    while (pready !== 1'b1 && rst_n && last_waits < 20) begin
+      @(negedge clk);
+      last_waits++;
+    end
+    rdata = prdata;
+    err   = pslverr;
     @(posedge clk);
     #1;
     psel    = 1'b0;
@@ -309,16 +482,39 @@ module tb;
     int unsigned rdata;
     bit err;
     bit exp_err;
+    if (addr >= 32'h100 && addr <= 32'h1FC && (addr % 16) == 0) wait_walk_idle();
     exp_err = model_write(addr, data, strb);
     apb(1, addr, data, strb, rdata, err);
     check(err == exp_err, $sformatf("PSLVERR %0d on write of %08x to %04x", err, data, addr));
+    check(last_waits == 0 || !rst_n, $sformatf("no wait state on write to %04x", addr));
+  endtask
+
+  // Walks run only after the clear, so pending regions are known until then
+  task automatic wait_walk_idle();
+    int unsigned cycles;
+    if (!clear_done) return;
+    cycles = 0;
+    while (walk_busy && cycles < 200000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(!walk_busy, "walk ends");
+    m_walk_pending = 0;
   endtask
 
   task automatic read_check(int unsigned addr);
     int unsigned rdata;
     bit err;
+    if (addr == 32'h10) wait_walk_idle();
+    cnt_delay = $urandom_range(1, 4);
     apb(0, addr, 0, 0, rdata, err);
     check(err == !mapped(addr), $sformatf("PSLVERR %0d on read of %04x", err, addr));
+    if (addr >= 32'hC00 && addr <= 32'hFFC) begin
+      check(last_waits == cnt_delay || !rst_n, $sformatf(
+            "%0d wait states on read of %04x, expected %0d", last_waits, addr, cnt_delay));
+    end else begin
+      check(last_waits == 0 || !rst_n, $sformatf("no wait state on read of %04x", addr));
+    end
     if (mapped(addr)) begin
       check(rdata == model_read(addr), $sformatf(
             "read %04x gave %08x, expected %08x", addr, rdata, model_read(addr)));
@@ -326,7 +522,8 @@ module tb;
   endtask
 
   task automatic read_all(string where);
-    for (int unsigned a = 0; a < 32'h0830; a += 4) begin
+    wait_walk_idle();
+    for (int unsigned a = 0; a < 32'h1000; a += 4) begin
       if (mapped(a)) read_check(a);
     end
     check_outputs(where);
@@ -378,8 +575,20 @@ module tb;
     write_check(32'h1C, 32'h0000_000F);
     write_check(32'h1C, 32'h0000_0000);
     for (int d = 0; d < DOMAINS; d++) write_check(32'h400 + 4 * d, $urandom_range(0, 15));
-    // Regions move from partition 0 to the others, one by one
+    // Regions removed before the clear wait for it and cannot be added
+    check(!clear_done, "clear still running");
+    lookups_seen.delete();
     write_check(32'h100, 32'h0000_00FF);
+    for (int p = 1; p < 9; p++) write_check(32'h100 + 16 * p, 32'h80 << p);
+    repeat (50) @(negedge clk);
+    check(walk_busy && lookups_seen.size() == 0, "no walk before the clear");
+    read_check(32'h10);
+    clear_done = 1'b1;
+    wait_walk_idle();
+    check_lookups(16'hFF00, "walk after the clear");
+    clear_done = 1'b0;
+
+    // Regions move from partition 0 to the others, one by one
     for (int p = 1; p < 9; p++) write_check(32'h100 + 16 * p, 32'h80 << p);
     for (int p = 0; p < PARTITIONS; p++) begin
       write_check(32'h104 + 16 * p, $urandom_range(1, 15));
@@ -401,7 +610,8 @@ module tb;
         32'h3FC,
         32'h800 - 4,
         32'h830,
-        32'hFFC,
+        32'hBFC,
+        32'h1000,
         32'hFFFC
     };
     foreach (unmapped[i]) begin
@@ -416,6 +626,8 @@ module tb;
     write_check(32'h20, 32'h1);
     write_check(32'h24, 32'h1);
     for (int c = 0; c < 12; c++) write_check(32'h800 + 4 * c, 32'h1);
+    write_check(32'hC00, 32'h1);
+    write_check(32'hFFC, 32'h1);
 
     // Partial strobes on otherwise legal writes
     write_check(32'h0C, 32'h1234_5678, 4'h7);
@@ -492,15 +704,222 @@ module tb;
   endtask
 
   task automatic test_status();
-    for (int s = 0; s < 8; s++) begin
+    wait_walk_idle();
+    for (int s = 0; s < 16; s++) begin
       @(negedge clk);
       clear_done       = s[0];
       keys_valid       = s[1];
       shadow_committed = s[2];
+      refresh_busy     = s[3];
       m_status_in      = s;
       read_check(32'h10);
     end
+    refresh_busy = 1'b0;
+    m_status_in  = 7;
   endtask
+
+  // Lookups cover every entry of the regions, regions and entries ascending
+  task automatic check_lookups(int unsigned regions, string where);
+    int unsigned expected;
+    bit ok;
+    ok = 1;
+    expected = 0;
+    for (int r = 0; r < REGIONS; r++) begin
+      if (regions[r]) begin
+        for (int e = 0; e < REGION_ENTRIES; e++) begin
+          if (expected >= lookups_seen.size() ||
+              lookups_seen[expected] != fptr_t'(r * REGION_ENTRIES + e)) begin
+            ok = 0;
+          end
+          expected++;
+        end
+      end
+    end
+    check(ok && lookups_seen.size() == expected, $sformatf(
+          "%s: %0d lookups, expected %0d", where, lookups_seen.size(), expected));
+    lookups_seen.delete();
+  endtask
+
+  // Operations name every valid line of the regions in entry order
+  task automatic check_ops(int unsigned regions, string where);
+    int unsigned expected;
+    bit ok;
+    ok = 1;
+    expected = 0;
+    for (int r = 0; r < REGIONS; r++) begin
+      if (regions[r]) begin
+        for (int e = r * REGION_ENTRIES; e < (r + 1) * REGION_ENTRIES; e++) begin
+          if (ent_valid[e]) begin
+            if (expected >= ops_addr.size() || ops_addr[expected] != ent_addr[e] ||
+                ops_dom[expected] != ent_dom[e]) begin
+              ok = 0;
+            end
+            expected++;
+          end
+        end
+      end
+    end
+    check(ok && ops_addr.size() == expected, $sformatf(
+          "%s: %0d operations, expected %0d", where, ops_addr.size(), expected));
+    check(ops_done == ops_taken, {where, ": every operation done before the walk ends"});
+    ops_addr.delete();
+    ops_dom.delete();
+  endtask
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    model_reset();
+    rst_n = 1'b1;
+    lookups_seen.delete();
+    ops_addr.delete();
+    ops_dom.delete();
+    ops_taken = 0;
+    ops_done  = 0;
+  endtask
+
+  // Part hold only before the first lookup, never during a refresh walk
+  int unsigned hold_in_scan;
+
+  always @(posedge clk) begin
+    if (rst_n && walk_rd_valid && part_hold != '0) hold_in_scan <= hold_in_scan + 1;
+  end
+
+  task automatic test_walker();
+    int unsigned offset;
+    reset_dut();
+    clear_done = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      ent_valid[e] = $urandom_range(0, 2) == 0;
+      ent_addr[e]  = {$urandom(), $urandom()};
+      ent_dom[e]   = $urandom();
+    end
+
+    // A held entry keeps the walk and the hold on partition 0
+    offset = $urandom_range(0, REGION_ENTRIES - 1);
+    @(negedge clk);
+    lock_valid[1] = 1'b1;
+    lock_fptr[1]  = fptr_t'(5 * REGION_ENTRIES + offset);
+    lock_valid[2] = 1'b1;
+    lock_fptr[2]  = fptr_t'(6 * REGION_ENTRIES);
+    write_check(32'h100, 32'hFFFF & ~(32'h1 << 5));
+    check_outputs("region 5 removed");
+    repeat (30) @(negedge clk);
+    check(part_hold == PARTITIONS'(1) && walk_busy && lookups_seen.size() == 0,
+          "hold while an entry of the region is held");
+    apb_write_expect(32'h100 + 16 * 2, 32'h1 << 5, 1, "add a waiting region");
+    apb_write_expect(32'h100 + 16 * 2, 32'h1 << 6, 1, "add a region of partition 0");
+    read_check(32'h10);
+    lock_valid[1] = 1'b0;
+    wait_walk_idle();
+    check(part_hold == '0, "hold released");
+    check_lookups(32'h1 << 5, "region 5");
+    check_ops(32'h1 << 5, "region 5");
+    write_check(32'h100 + 16 * 2, 32'h1 << 5);
+
+    // Regions removed during a walk wait and go in ascending order
+    lock_fptr[2] = fptr_t'(2 * REGION_ENTRIES + REGION_ENTRIES - 1);
+    apb_write_expect(32'h100, 32'hFFFF & ~(32'h1 << 5) & ~(32'h1 << 9) & ~(32'h1 << 2), 0,
+                     "remove regions 2 and 9");
+    repeat (10) @(negedge clk);
+    apb_write_expect(32'h100, 32'hFFFF & ~(32'h1 << 5) & ~(32'h1 << 9) & ~(32'h1 << 2) &
+                     ~(32'h1 << 1), 0, "remove region 1");
+    apb_write_expect(32'h100 + 16 * 3, 32'h1 << 9, 1, "add a waiting region");
+    apb_write_expect(32'h100 + 16 * 3, 32'h1 << 2, 1, "add the region being walked");
+    lock_valid[2] = 1'b0;
+    m_bitmap[0]   = 32'hFFFF & ~(32'h1 << 5) & ~(32'h1 << 9) & ~(32'h1 << 2) & ~(32'h1 << 1);
+    m_walk_pending = 32'h206;
+    wait_walk_idle();
+    lookups_seen_order(2, 1, 9);
+    check_ops(32'h206, "regions 2, 1 and 9");
+    ops_addr.delete();
+    ops_dom.delete();
+    write_check(32'h100 + 16 * 3, 32'h1 << 9);
+
+    // A refresh walk covers all regions, owned or not, without a hold
+    hold_in_scan = 0;
+    @(negedge clk);
+    walk_all = 1'b1;
+    @(negedge clk);
+    walk_all = 1'b0;
+    check(walk_busy, "walk_all sets WALK_BUSY");
+    m_walk_pending = 32'hFFFF;
+    wait_walk_idle();
+    check(hold_in_scan == 0, "no hold during lookups");
+    check_lookups(32'hFFFF, "walk_all");
+    check_ops(32'hFFFF, "walk_all");
+    read_all("after walks");
+  endtask
+
+  task automatic apb_write_expect(int unsigned addr, int unsigned data, bit exp_err, string what);
+    int unsigned rdata;
+    bit err;
+    apb(1, addr, data, 4'hF, rdata, err);
+    check(err == exp_err, $sformatf("%s: PSLVERR %0d", what, err));
+  endtask
+
+  // Lookups of three whole regions in the given order
+  task automatic lookups_seen_order(int unsigned first, int unsigned second, int unsigned third);
+    int unsigned order[3];
+    bit ok;
+    order = '{first, second, third};
+    ok = lookups_seen.size() == 3 * REGION_ENTRIES;
+    for (int i = 0; i < 3 && ok; i++) begin
+      for (int e = 0; e < REGION_ENTRIES; e++) begin
+        if (lookups_seen[i * REGION_ENTRIES + e] != fptr_t'(order[i] * REGION_ENTRIES + e)) ok = 0;
+      end
+    end
+    check(ok, $sformatf("regions walked in the order %0d, %0d, %0d", first, second, third));
+    lookups_seen.delete();
+  endtask
+
+  task automatic test_refresh_and_counts();
+    int unsigned earlier;
+    // Per-domain counters, one to four wait states
+    for (int d = 0; d < DOMAINS; d++) m_dom_cnt[d] = $urandom();
+    for (int i = 0; i < 64; i++) read_check(32'hC00 + 4 * $urandom_range(0, DOMAINS - 1));
+    read_check(32'hC00);
+    read_check(32'hFFC);
+    conflict_count = $urandom();
+    read_check(32'h81C);
+
+    // Refresh command pulse
+    earlier = refresh_pulses;
+    write_check(32'h14, 32'h1);
+    repeat (2) @(negedge clk);
+    check(refresh_pulses == earlier + 1, "one refresh pulse");
+    write_check(32'h14, 32'h0);
+    write_check(32'h14, 32'h3);
+    repeat (2) @(negedge clk);
+    check(refresh_pulses == earlier + 1, "no refresh pulse without bit 0 alone");
+    read_check(32'h14);
+
+    // KEY_REQUEST is set while the request is high and cleared once it drops
+    @(negedge clk);
+    key_request = 1'b1;
+    @(posedge clk);
+    m_irq_status |= 8;
+    @(negedge clk);
+    read_check(32'h18);
+    write_check(32'h1C, 32'h8);
+    check_irq("key request");
+    write_check(32'h18, 32'h8);
+    m_irq_status |= 8;
+    read_check(32'h18);
+    key_request = 1'b0;
+    @(negedge clk);
+    write_check(32'h18, 32'h8);
+    read_check(32'h18);
+    check_irq("key request cleared");
+    write_check(32'h1C, 32'h0);
+  endtask
+
+  int unsigned refresh_pulses;
+
+  always @(posedge clk) begin
+    if (rst_n && refresh_cmd) refresh_pulses <= refresh_pulses + 1;
+  end
 
   task automatic test_counters();
     for (int i = 0; i < 2000; i++) begin
@@ -634,6 +1053,24 @@ module tb;
     errors           = 0;
     checks           = 0;
     key_pulses       = 0;
+    refresh_pulses   = 0;
+    hold_in_scan     = 0;
+    refresh_busy     = 1'b0;
+    key_request      = 1'b0;
+    walk_all         = 1'b0;
+    conflict_count   = '0;
+    lock_valid       = '0;
+    lock_fptr        = '0;
+    rd_ready_pct     = 70;
+    op_ready_pct     = 60;
+    op_delay_max     = 20;
+    cnt_delay        = 1;
+    cycle            = 0;
+    ops_taken        = 0;
+    ops_done         = 0;
+    last_waits       = 0;
+    for (int d = 0; d < DOMAINS; d++) m_dom_cnt[d] = $urandom();
+    for (int e = 0; e < ENTRIES; e++) ent_valid[e] = 1'b0;
     commit_pulses    = 0;
     last_key_word    = 0;
     last_key_data    = 0;
@@ -661,8 +1098,10 @@ module tb;
     test_counters();
     test_irq();
     test_keys();
+    test_refresh_and_counts();
     test_random_access();
     test_reset_in_traffic();
+    test_walker();
 
     if (errors == 0 && checks > 0) begin
       $display("PASS tb_dbl_csr (%0d checks)", checks);
@@ -674,7 +1113,7 @@ module tb;
   end
 
   initial begin
-    #5ms;
+    #400ms;
     $display("FAIL tb_dbl_csr (timeout)");
     $fatal(1);
   end
