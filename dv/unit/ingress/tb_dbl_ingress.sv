@@ -62,6 +62,15 @@ module tb;
   beat_t     [LINE_BEATS-1:0]          pool_rd_data;
   be_t       [LINE_BEATS-1:0]          pool_rd_be;
   logic                                malformed;
+  logic      [PARTITIONS-1:0]          part_hold;
+  logic                                adm_stop;
+  logic                                ingress_idle;
+  logic                                walk_op_valid;
+  logic                                walk_op_ready;
+  addr_t                               walk_op_addr;
+  dom_t                                walk_op_dom;
+  logic                                walk_op_done;
+  logic      [EXP_SLOTS-1:0]           slot_internal;
 
   dbl_ingress u_dut (
       .i_clk           (clk),
@@ -80,6 +89,15 @@ module tb;
       .i_part_weight   (part_weight),
       .i_part_min      (part_min),
       .i_part_max      (part_max),
+      .i_part_hold     (part_hold),
+      .i_adm_stop      (adm_stop),
+      .o_ingress_idle  (ingress_idle),
+      .i_walk_op_valid (walk_op_valid),
+      .o_walk_op_ready (walk_op_ready),
+      .i_walk_op_addr  (walk_op_addr),
+      .i_walk_op_dom   (walk_op_dom),
+      .o_walk_op_done  (walk_op_done),
+      .o_slot_internal (slot_internal),
       .i_replay_valid  (replay_valid),
       .o_replay_ready  (replay_ready),
       .i_replay_slot   (replay_slot),
@@ -211,6 +229,16 @@ module tb;
 
   credit_t       credit_q        [$];
   done_t         done_q          [$];
+
+  // Internal operations: offered, handed over and waiting for completion
+  addr_t         walk_addr_q     [$];
+  dom_t          walk_dom_q      [$];
+  addr_t         int_addr_q      [$];
+  dom_t          int_dom_q       [$];
+  done_t         int_done_q      [$];
+  int            int_handed;
+  int            int_admitted;
+  int            int_done_seen;
   int            readback_id;
 
   // Replay request from the test sequence
@@ -280,6 +308,27 @@ module tb;
       pool_rd_slot = done_q[0].slot;
       readback_id  = id_of_slot[done_q[0].slot];
       void'(done_q.pop_front());
+    end
+
+    // Internal completions use cycles without a request completion
+    if (!rsp_done_valid && rsp_on && int_done_q.size() > 0 && int_done_q[0].due <= cycle) begin
+      rsp_done_valid = 1'b1;
+      rsp_done.slot  = int_done_q[0].slot;
+      rsp_done.beats = 2'd0;
+      void'(int_done_q.pop_front());
+    end
+    if (walk_op_done) int_done_seen++;
+
+    // Walker operations, held until taken
+    walk_op_valid = walk_addr_q.size() > 0;
+    if (walk_op_valid) begin
+      walk_op_addr = walk_addr_q[0];
+      walk_op_dom  = walk_dom_q[0];
+    end
+    if (walk_op_valid && walk_op_ready) begin
+      int_addr_q.push_back(walk_addr_q.pop_front());
+      int_dom_q.push_back(walk_dom_q.pop_front());
+      int_handed++;
     end
 
     // Credit returns on both return ports
@@ -380,6 +429,23 @@ module tb;
     int id;
     id = int'(adm_req.id);
     if (first_adm_cycle < 0) first_adm_cycle = cycle;
+    if (slot_internal[adm_req.slot]) begin
+      check(int_addr_q.size() > 0, "internal operation admitted after its handshake");
+      if (int_addr_q.size() > 0) begin
+        check(adm_req.op == OP_CLEAN_INV && adm_req.addr == int_addr_q[0] &&
+                adm_req.dom == int_dom_q[0] && adm_req.part == dom_part[int_dom_q[0]] &&
+                !adm_req.replay && !adm_req.malformed && !adm_req.full,
+              "internal operation fields");
+        void'(int_addr_q.pop_front());
+        void'(int_dom_q.pop_front());
+      end
+      int_admitted++;
+      held[adm_req.part]++;
+      credit_q.push_back('{due: cycle + credit_delay, part: adm_req.part});
+      int_done_q.push_back('{due: cycle + rsp_delay, slot: adm_req.slot, beats: 0});
+      return;
+    end
+    check(!adm_stop, "no new request admitted while admission is stopped");
     if (adm_req.replay) begin
       check(replays_pending > 0, "replay admitted after its handshake");
       check(
@@ -498,6 +564,11 @@ module tb;
     replay_req      = 0;
     replay_drop     = 0;
     req_hold        = 0;
+    walk_addr_q.delete();
+    walk_dom_q.delete();
+    int_addr_q.delete();
+    int_dom_q.delete();
+    int_done_q.delete();
     @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -757,6 +828,115 @@ module tb;
     default_config();
   endtask
 
+  task automatic push_walk_ops(int count);
+    for (int i = 0; i < count; i++) begin
+      walk_addr_q.push_back(unique_addr());
+      walk_dom_q.push_back(dom_t'($urandom()));
+    end
+  endtask
+
+  task automatic wait_walk_ops(int limit = 5000);
+    for (int n = 0; n < limit && (walk_addr_q.size() > 0 || int_addr_q.size() > 0 ||
+                                  int_done_q.size() > 0); n++) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+  endtask
+
+  task automatic test_internal();
+    int base_handed;
+    int base_done;
+    int base_new;
+    int accepted;
+    int reserve;
+
+    // Mixed with request traffic, every operation admitted and reported done
+    base_handed = int_handed;
+    base_done   = int_done_seen;
+    valid_pct     = 80;
+    adm_ready_pct = 70;
+    for (int i = 0; i < 200; i++) begin
+      send_q.push_back(good_req(op_e'($urandom_range(0, 3)), addr_t'($urandom_range(0, 30)),
+                                dom_t'($urandom())));
+    end
+    push_walk_ops(40);
+    wait_walk_ops();
+    drain();
+    check(int_handed - base_handed == 40 && int_done_seen - base_done == 40, $sformatf(
+          "internal operations %0d handed, %0d done", int_handed - base_handed,
+          int_done_seen - base_done));
+    check(ingress_idle, "idle after the drain");
+
+    // A pool filled by the port still takes walker operations
+    reserve  = (EXP_SLOTS >= 32) ? 4 : 1;
+    rsp_on   = 0;
+    base_new = admitted_new;
+    for (int i = 0; i < EXP_SLOTS; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd2));
+    wait_cycles(3 * EXP_SLOTS + 40);
+    accepted = EXP_SLOTS - send_q.size() - (cur_active ? 1 : 0);
+    check(accepted == EXP_SLOTS - reserve, $sformatf(
+          "port takes %0d slots, expected %0d", accepted, EXP_SLOTS - reserve));
+    base_handed = int_handed;
+    push_walk_ops(reserve);
+    wait_cycles(40);
+    check(int_handed - base_handed == reserve, "walker slots taken in a full pool");
+    check(int_addr_q.size() == 0 || admitted_new - base_new < EXP_ROOM / 2,
+          "walker operations admitted without response room");
+    rsp_on = 1;
+    wait_walk_ops();
+    drain();
+
+    // Internal operations charge no partition's maximum
+    part_max[2] = 1;
+    credits_on  = 0;
+    base_handed = int_handed;
+    for (int i = 0; i < 3; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd2));
+    wait_idle();
+    walk_addr_q.push_back(unique_addr());
+    walk_dom_q.push_back(8'd2);
+    wait_cycles(30);
+    check(int_admitted > 0 && int_addr_q.size() == 0, "internal operation past a partition at its maximum");
+    credits_on = 1;
+    wait_walk_ops();
+    drain();
+    default_config();
+  endtask
+
+  task automatic test_hold();
+    int base;
+    int base_int;
+    // Held partition admits nothing new, the others go on
+    part_hold    = '0;
+    part_hold[3] = 1'b1;
+    wait_cycles(2);
+    base = grants_of[3];
+    for (int i = 0; i < 20; i++) begin
+      send_q.push_back(good_req(OP_READ, unique_addr(), 8'd3));
+      send_q.push_back(good_req(OP_READ, unique_addr(), 8'd4));
+    end
+    wait_idle();
+    wait_cycles(100);
+    check(grants_of[3] == base && grants_of[4] > 0, "held partition waits");
+    part_hold = '0;
+    drain();
+    check(grants_of[3] == base + 20, "held partition resumes");
+
+    // Stopped admission still takes walker operations
+    adm_stop = 1'b1;
+    wait_cycles(2);
+    base     = admitted_new;
+    base_int = int_admitted;
+    for (int i = 0; i < 10; i++) send_q.push_back(good_req(OP_WRITE, unique_addr(), 8'd5));
+    push_walk_ops(3);
+    wait_idle();
+    wait_cycles(100);
+    check(admitted_new == base && int_admitted == base_int + 3, "stop holds new requests only");
+    adm_stop = 1'b0;
+    wait_walk_ops();
+    drain();
+    check(admitted_new == base + 10, "admission resumes");
+  endtask
+
   task automatic test_reset_in_traffic();
     valid_pct     = 90;
     adm_ready_pct = 50;
@@ -815,6 +995,14 @@ module tb;
     pool_rd_en      = 1'b0;
     pool_rd_slot    = '0;
     adm_ready       = 1'b0;
+    part_hold       = '0;
+    adm_stop        = 1'b0;
+    walk_op_valid   = 1'b0;
+    walk_op_addr    = '0;
+    walk_op_dom     = '0;
+    int_handed      = 0;
+    int_admitted    = 0;
+    int_done_seen   = 0;
     default_config();
     do_reset();
 
@@ -828,6 +1016,8 @@ module tb;
     test_credits();
     test_room();
     test_replay();
+    test_internal();
+    test_hold();
     test_reset_in_traffic();
 
     if (errors == 0 && checks > 0) begin
