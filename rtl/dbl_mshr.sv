@@ -119,6 +119,7 @@ module dbl_mshr
   output logic                             o_rd_err,
   output logic                             o_wr_err,
   output addr_t                            o_wr_err_addr,
+  output logic                             o_wbb_empty,
   output events_t                          o_events
 );
   // ---------------------------------------------------------------------------
@@ -326,6 +327,9 @@ module dbl_mshr
   logic [1:0] err_owed_r;
   logic [1:0] err_owed_nxt;
   logic [2:0] err_sum;
+
+  // Write-back buffer drained
+  assign o_wbb_empty = (wbb_busy == '0);
 
   always_comb begin
     err_sum      = 3'(err_owed_r) + 3'(o_rd_err) + 3'(o_wr_err);

@@ -122,48 +122,24 @@ module dbl_top
 
   // Relocation index pass
   logic                             reloc_idx_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                             reloc_idx_ready;
-  logic                             reloc_set_valid;
-  set_t                             reloc_set;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                             reloc_idx_skew;
   addr_t                            reloc_idx_addr;
   dom_t                             reloc_idx_dom;
+  logic                             reloc_set_valid;
+  set_t                             reloc_set;
 
   // Key refresh
   logic                             refresh_cmd;
-  logic [CNT_W-1:0]                 conflict_count;
-  logic                             ingress_idle;
-  logic                             walk_busy;
-  logic                             wbb_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                             refresh_busy;
   logic                             key_request;
   logic                             adm_stop;
+  logic                             ingress_idle;
   logic                             walk_all;
+  logic                             walk_busy;
+  logic                             wbb_empty;
   logic                             conflict_clear;
-  /* verilator lint_on UNUSEDSIGNAL */
   events_t                          idx_events;
-
-  // Walker and registers not merged yet
-  assign refresh_cmd    = 1'b0;
-  assign walk_busy      = 1'b0;
-
-  // Admission idle flag not merged yet
-  assign ingress_idle   = 1'b1;
-
-  // Write-back buffer flag not merged yet
-  assign wbb_empty      = 1'b1;
-
-  // Conflict counter not merged yet
-  assign conflict_count = '0;
-
-  // Relocation engine not merged yet
-  assign reloc_idx_valid = 1'b0;
-  assign reloc_idx_skew  = 1'b0;
-  assign reloc_idx_addr  = '0;
-  assign reloc_idx_dom   = '0;
 
   // Replays and credits
   logic                             replay_valid;
@@ -254,27 +230,7 @@ module dbl_top
   logic                             rsp_done_valid;
   rsp_done_t                        rsp_done;
 
-  // Region walker lookup, read by the walker once it is built
-  logic                             walk_rd_valid;
-  fptr_t                            walk_rd_fptr;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                             walk_rd_ready;
-  logic                             walk_rsp_valid;
-  logic                             walk_rsp_line;
-  addr_t                            walk_rsp_addr;
-  dom_t                             walk_rsp_dom;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Relocation index and moves
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                             reloc_idx_valid;
-  logic                             reloc_idx_skew;
-  addr_t                            reloc_idx_addr;
-  dom_t                             reloc_idx_dom;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                             reloc_idx_ready;
-  logic                             reloc_set_valid;
-  set_t                             reloc_set;
+  // Relocation moves and conflict events
   logic                             reloc_hold;
   logic                             repl_quiet;
   logic                             move_valid;
@@ -283,16 +239,6 @@ module dbl_top
   logic [15:0]                      draw_scale;
   logic                             conflict_valid;
   dom_t                             conflict_dom;
-
-  // Conflict counters
-  logic                             conflict_clear;
-  logic                             dom_cnt_rd_valid;
-  dom_t                             dom_cnt_rd_dom;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CNT_W-1:0]                 conflict_count;
-  logic                             dom_cnt_rsp_valid;
-  logic [CNT_W-1:0]                 dom_cnt_rsp_data;
-  /* verilator lint_on UNUSEDSIGNAL */
   fptr_t                            move_fptr;
   rptr_t                            move_from;
   rptr_t                            move_to;
@@ -312,10 +258,8 @@ module dbl_top
   events_t                          mshr_events;
   events_t                          events;
 
-  // Region walker, refresh and counters
+  // Region walker and counters
   logic [PARTITIONS-1:0]            part_hold;
-  logic                             adm_stop;
-  logic                             ingress_idle;
   logic                             walk_op_valid;
   logic                             walk_op_ready;
   addr_t                            walk_op_addr;
@@ -329,11 +273,6 @@ module dbl_top
   logic                             walk_rsp_line;
   addr_t                            walk_rsp_addr;
   dom_t                             walk_rsp_dom;
-  logic                             walk_all;
-  logic                             walk_busy;
-  logic                             refresh_cmd;
-  logic                             refresh_busy;
-  logic                             key_request;
   logic [CNT_W-1:0]                 conflict_count;
   logic                             dom_cnt_rd_valid;
   dom_t                             dom_cnt_rd_dom;
@@ -590,22 +529,6 @@ module dbl_top
     .o_events          (repl_events)
   );
 
-  // Relocation index port of the index stages, not built yet
-  assign reloc_idx_ready = 1'b1;
-  assign reloc_set_valid = 1'b0;
-  assign reloc_set       = '0;
-
-  // Key swap of the refresh sequencer, not built yet
-  assign conflict_clear = 1'b0;
-
-  // Counter reads of the registers, not built yet
-  assign dom_cnt_rd_valid = 1'b0;
-  assign dom_cnt_rd_dom   = '0;
-
-  // Region walker, not built yet
-  assign walk_rd_valid = 1'b0;
-  assign walk_rd_fptr  = '0;
-
   // ---------------------------------------------------------------------------
   // Miss trackers and memory port
   // ---------------------------------------------------------------------------
@@ -688,6 +611,7 @@ module dbl_top
     .o_rd_err          (rd_err),
     .o_wr_err          (wr_err),
     .o_wr_err_addr     (wr_err_addr),
+    .o_wbb_empty       (wbb_empty),
     .o_events          (mshr_events)
   );
 
@@ -794,42 +718,6 @@ module dbl_top
     .i_malformed          (malformed),
     .o_irq                (o_irq)
   );
-
-  // ---------------------------------------------------------------------------
-  // Stand-ins for the refresh sequencer and the replacement ports
-  // ---------------------------------------------------------------------------
-
-  // Refresh sequencer ties
-  assign adm_stop       = 1'b0;
-  assign walk_all       = 1'b0;
-  assign refresh_busy   = 1'b0;
-  assign key_request    = 1'b0;
-
-  // Replacement ties
-  assign conflict_count = '0;
-  assign walk_rd_ready  = 1'b1;
-  assign walk_rsp_line  = 1'b0;
-  assign walk_rsp_addr  = '0;
-  assign walk_rsp_dom   = '0;
-  assign dom_cnt_rsp_data = '0;
-
-  // Lookups and counter reads are answered one cycle later, so a walk and a
-  // counter read end.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_rsp_valid    <= 1'b0;
-      dom_cnt_rsp_valid <= 1'b0;
-    end else begin
-      walk_rsp_valid    <= walk_rd_valid;
-      dom_cnt_rsp_valid <= dom_cnt_rd_valid;
-    end
-  end
-
-  // Read by the refresh sequencer and the replacement unit, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_stand_in;
-  assign unused_stand_in = ^{ingress_idle, walk_busy, refresh_cmd, dom_cnt_rd_dom, walk_rd_fptr};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -241,6 +241,7 @@ module tb_mshr;
       .o_rd_err          (rd_err),
       .o_wr_err          (wr_err),
       .o_wr_err_addr     (wr_err_addr),
+      .o_wbb_empty       (),
       .o_events          (events)
   );
 
