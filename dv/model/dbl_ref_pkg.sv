@@ -91,6 +91,31 @@ package dbl_ref_pkg;
     return y;
   endfunction
 
+  // Rotations whose sum inverts y ^ rotl(y, 7) ^ rotl(y, 19)
+  localparam int LINV_ROT [21] = '{
+    2, 5, 6, 9, 11, 12, 14, 15, 16, 18, 19, 22, 23, 24, 26, 28, 29, 34, 36, 37, 38
+  };
+
+  localparam logic [2:0] SBOX_INV [8] = '{3'd1, 3'd0, 3'd4, 3'd2, 3'd3, 3'd7, 3'd5, 3'd6};
+
+  // Inverse of perm, used to make addresses that index chosen sets
+  function automatic logic [41:0] perm_inv(ref_key_t k, logic [7:0] t, logic [41:0] y);
+    logic [41:0] ts;
+    logic [41:0] kh;
+    logic [41:0] rk;
+    logic [41:0] x;
+    ts = {t[1:0], t, t, t, t, t};
+    kh = {k[63:42], k[63:44]};
+    for (int r = 5; r >= 0; r--) begin
+      x = '0;
+      foreach (LINV_ROT[i]) x = x ^ rotl42(y, LINV_ROT[i]);
+      for (int j = 0; j < 14; j++) x[3*j+:3] = SBOX_INV[x[3*j+:3]];
+      rk = rotl42(k[41:0], 7 * r) ^ rotl42(kh, 13 * r) ^ rotl42(ts, 5 * r) ^ RC[r];
+      y  = x ^ rk;
+    end
+    return y;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Memory contents before any write
   // ---------------------------------------------------------------------------
@@ -129,6 +154,17 @@ package dbl_ref_pkg;
     bit         uncached;
     bit         conflict;
     bit         evicted;
+    bit         conflict_evict;
+    bit         relocated;
+    int         reloc_tries;
+    int         outputs;
+    ref_addr_t  victim_addr;
+    ref_dom_t   victim_dom;
+    ref_addr_t  reloc_addr;
+    ref_dom_t   reloc_dom;
+    int         reloc_skew;
+    int         reloc_set;
+    int         reloc_way;
     int         skew;
     int         set;
     int         way;
@@ -148,6 +184,17 @@ package dbl_ref_pkg;
       uncached = 0;
       conflict = 0;
       evicted = 0;
+      conflict_evict = 0;
+      relocated = 0;
+      reloc_tries = 0;
+      outputs = 0;
+      victim_addr = '0;
+      victim_dom = '0;
+      reloc_addr = '0;
+      reloc_dom = '0;
+      reloc_skew = -1;
+      reloc_set = -1;
+      reloc_way = -1;
       skew = -1;
       set = -1;
       way = -1;
@@ -225,6 +272,7 @@ package dbl_ref_pkg;
     ref_key_t   key_gen;
     longint     gen_count;
     int         usable_ways;
+    int         reloc_attempts;
     bit         tie_skew1;
     logic [15:0] part_regions[PARTITIONS];
     logic [3:0] domain_part[DOMAINS];
@@ -238,6 +286,7 @@ package dbl_ref_pkg;
     // Data entries
     bit         ent_valid[ENTRIES];
     bit         ent_dirty[ENTRIES];
+    bit         ent_held[ENTRIES];
     int         ent_skew[ENTRIES];
     int         ent_set[ENTRIES];
     int         ent_way[ENTRIES];
@@ -259,11 +308,15 @@ package dbl_ref_pkg;
     longint     cnt_uncached;
     longint     cnt_stashes;
     longint     cnt_mem_errors;
+    longint     cnt_reloc_attempts;
+    longint     cnt_reloc_success;
+    longint     cnt_dom_conflicts[DOMAINS];
     bit         hitmiss_known;
 
     function new(logic [63:0] mem_salt);
       salt = mem_salt;
       usable_ways = WAYS;
+      reloc_attempts = 0;
       tie_skew1 = 0;
       for (int p = 0; p < PARTITIONS; p++) part_regions[p] = (p == 0) ? 16'hFFFF : 16'h0000;
       for (int d = 0; d < DOMAINS; d++) domain_part[d] = '0;
@@ -276,6 +329,7 @@ package dbl_ref_pkg;
     // Reset and RAM clear: configuration returns to its reset values, memory stays
     function void reset();
       usable_ways = WAYS;
+      reloc_attempts = 0;
       tie_skew1 = 0;
       for (int p = 0; p < PARTITIONS; p++) part_regions[p] = (p == 0) ? 16'hFFFF : 16'h0000;
       for (int d = 0; d < DOMAINS; d++) domain_part[d] = '0;
@@ -286,7 +340,11 @@ package dbl_ref_pkg;
       for (int e = 0; e < ENTRIES; e++) begin
         ent_valid[e] = 0;
         ent_dirty[e] = 0;
+        ent_held[e]  = 0;
       end
+      for (int d = 0; d < DOMAINS; d++) cnt_dom_conflicts[d] = 0;
+      cnt_reloc_attempts = 0;
+      cnt_reloc_success = 0;
       cnt_hits = 0;
       cnt_misses = 0;
       cnt_installs = 0;
@@ -372,6 +430,54 @@ package dbl_ref_pkg;
     function int lowest_invalid(int skew, int set);
       for (int w = 0; w < usable_ways; w++) if (!tag_valid[skew][set][w]) return w;
       return -1;
+    endfunction
+
+    // MODE write, effective from the next decision
+    function void set_mode(int usable, int attempts, bit skew1);
+      usable_ways = usable;
+      reloc_attempts = attempts;
+      tie_skew1 = skew1;
+    endfunction
+
+    // Entry held by a tracker, as the testbench sees it
+    function void hold_entry(int e, bit held);
+      ent_held[e] = held;
+    endfunction
+
+    // Line address of the domain whose set in the skew is the given one
+    function ref_addr_t addr_for_set(int skew, ref_dom_t dom, int set);
+      logic [41:0] y;
+      y = {$urandom, $urandom};
+      y[REF_SET_W-1:0] = REF_SET_W'(set);
+      return perm_inv(key_skew[skew], dom, y);
+    endfunction
+
+    function int pick_index(logic [41:0] g, int n);
+      return int'((longint'(g[16:1]) * n) >> 16);
+    endfunction
+
+    function bit entry_in_regions(int e, logic [15:0] bitmap);
+      return bitmap[e>>REF_OFFSET_W];
+    endfunction
+
+    // Candidate tags of a conflict, skew 0 ways first, then skew 1
+    function void conflict_candidates(int set0, int set1, bit conflict_kind,
+                                      logic [15:0] bitmap, output int cand_skew[$],
+                                      output int cand_way[$]);
+      int i;
+      int e;
+      cand_skew.delete();
+      cand_way.delete();
+      for (int s = 0; s < 2; s++) begin
+        i = (s == 0) ? set0 : set1;
+        for (int w = 0; w < usable_ways; w++) begin
+          if (!tag_valid[s][i][w]) continue;
+          e = tag_fptr[s][i][w];
+          if (conflict_kind && (ent_held[e] || !entry_in_regions(e, bitmap))) continue;
+          cand_skew.push_back(s);
+          cand_way.push_back(w);
+        end
+      end
     endfunction
 
     function line_t mem_line(ref_addr_t addr);
@@ -469,9 +575,11 @@ package dbl_ref_pkg;
       int skew;
       int way;
       int e;
+      int draws;
       logic [41:0] g;
-      bit need_read;
-      line_t line;
+      int cand_skew[$];
+      int cand_way[$];
+      int k;
 
       bitmap = part_regions[domain_part[r.dom]];
       if (bitmap == 0) begin
@@ -483,39 +591,141 @@ package dbl_ref_pkg;
       set1 = set_index(1, r.dom, r.addr);
       c0 = count_invalid(0, set0);
       c1 = count_invalid(1, set1);
+      skew = -1;
+      way = -1;
+
+      // Conflict: relocation, then the conflict choice or uncached service
       if (c0 == 0 && c1 == 0) begin
         p.conflict = 1;
-        cnt_conflicts++;
+        if (relocate(p, set0, set1)) begin
+          skew = p.reloc_skew;
+          way = p.reloc_way;
+        end else begin
+          cnt_conflicts++;
+          cnt_dom_conflicts[r.dom]++;
+          conflict_candidates(set0, set1, 1, bitmap, cand_skew, cand_way);
+          if (cand_skew.size() == 0) begin
+            uncached(r, p);
+            return;
+          end
+          g = gen_next();
+          p.outputs++;
+          k = pick_index(g, cand_skew.size());
+          skew = cand_skew[k];
+          way = cand_way[k];
+          p.set = (skew == 0) ? set0 : set1;
+          e = tag_fptr[skew][p.set][way];
+          p.conflict_evict = 1;
+          p.install = 1;
+          p.skew = skew;
+          p.way = way;
+          p.entry = e;
+          cnt_installs++;
+          evict(p, e);
+          fill(r, p, skew, p.set, way, e);
+          return;
+        end
+      end
+
+      // Install output: tie-break bit and first draw, then redraws of held entries
+      g = gen_next();
+      p.outputs++;
+      if (skew < 0) begin
+        if (c0 > c1) skew = 0;
+        else if (c1 > c0) skew = 1;
+        else skew = tie_skew1 ? 1 : int'(g[0]);
+        way = lowest_invalid(skew, skew == 0 ? set0 : set1);
+      end
+      e = draw_entry(g, bitmap);
+      draws = 1;
+      while (ent_held[e] && draws < 4) begin
+        g = gen_next();
+        p.outputs++;
+        e = draw_entry(g, bitmap);
+        draws++;
+      end
+      if (ent_held[e]) begin
         uncached(r, p);
         return;
       end
 
-      // No tracker is active in serialized mode, so the first draw is never locked
-      g = gen_next();
-      if (c0 > c1) skew = 0;
-      else if (c1 > c0) skew = 1;
-      else skew = tie_skew1 ? 1 : int'(g[0]);
-      way = lowest_invalid(skew, skew == 0 ? set0 : set1);
-      e = draw_entry(g, bitmap);
       p.install = 1;
       p.skew = skew;
       p.set = (skew == 0) ? set0 : set1;
       p.way = way;
       p.entry = e;
       cnt_installs++;
+      evict(p, e);
+      fill(r, p, skew, p.set, way, e);
+    endfunction
 
-      // Victim
-      if (ent_valid[e]) begin
-        p.evicted = 1;
-        cnt_evictions++;
-        if (ent_dirty[e]) begin
-          cnt_writebacks++;
-          void'(mem_write(p, tag_addr[ent_skew[e]][ent_set[e]][ent_way[e]], ent_data[e], '1));
-        end
-        remove_entry(e);
+    // Relocation attempts; on success the vacated way is in reloc_skew, reloc_set, reloc_way
+    function bit relocate(ref_pred p, int set0, int set1);
+      int cand_skew[$];
+      int cand_way[$];
+      logic [41:0] g;
+      int k;
+      int s;
+      int i;
+      int w;
+      int j;
+      int t;
+      int e;
+      for (int attempt = 0; attempt < reloc_attempts; attempt++) begin
+        conflict_candidates(set0, set1, 0, '0, cand_skew, cand_way);
+        if (cand_skew.size() == 0) return 0;
+        g = gen_next();
+        p.outputs++;
+        p.reloc_tries++;
+        cnt_reloc_attempts++;
+        k = pick_index(g, cand_skew.size());
+        s = cand_skew[k];
+        w = cand_way[k];
+        i = (s == 0) ? set0 : set1;
+        j = set_index(1 - s, tag_dom[s][i][w], tag_addr[s][i][w]);
+        t = lowest_invalid(1 - s, j);
+        if (t < 0) continue;
+
+        // Tag moves with its reverse pointer
+        e = tag_fptr[s][i][w];
+        tag_valid[1-s][j][t] = 1;
+        tag_dom[1-s][j][t]   = tag_dom[s][i][w];
+        tag_addr[1-s][j][t]  = tag_addr[s][i][w];
+        tag_fptr[1-s][j][t]  = e;
+        tag_valid[s][i][w]   = 0;
+        ent_skew[e] = 1 - s;
+        ent_set[e]  = j;
+        ent_way[e]  = t;
+        cnt_reloc_success++;
+        p.relocated  = 1;
+        p.reloc_addr = tag_addr[s][i][w];
+        p.reloc_dom  = tag_dom[s][i][w];
+        p.reloc_skew = s;
+        p.reloc_set  = i;
+        p.reloc_way  = w;
+        return 1;
       end
+      return 0;
+    endfunction
 
-      // Fill
+    // Line held in an entry leaves, written back when dirty
+    function void evict(ref_pred p, int e);
+      if (!ent_valid[e]) return;
+      p.evicted = 1;
+      p.victim_addr = tag_addr[ent_skew[e]][ent_set[e]][ent_way[e]];
+      p.victim_dom = tag_dom[ent_skew[e]][ent_set[e]][ent_way[e]];
+      cnt_evictions++;
+      if (ent_dirty[e]) begin
+        cnt_writebacks++;
+        void'(mem_write(p, p.victim_addr, ent_data[e], '1));
+      end
+      remove_entry(e);
+    endfunction
+
+    // Memory read when needed, then the tag and entry are written
+    function void fill(ref_req r, ref_pred p, int skew, int set, int way, int e);
+      bit need_read;
+      line_t line;
       need_read = (r.op == REF_READ) || !r.full_line();
       line = '0;
       if (need_read) begin
@@ -534,14 +744,14 @@ package dbl_ref_pkg;
         line = merge(line, r.data, r.be);
       end
 
-      tag_valid[skew][p.set][way] = 1;
-      tag_dom[skew][p.set][way]   = r.dom;
-      tag_addr[skew][p.set][way]  = r.addr;
-      tag_fptr[skew][p.set][way]  = e;
+      tag_valid[skew][set][way] = 1;
+      tag_dom[skew][set][way]   = r.dom;
+      tag_addr[skew][set][way]  = r.addr;
+      tag_fptr[skew][set][way]  = e;
       ent_valid[e] = 1;
       ent_dirty[e] = (r.op != REF_READ);
       ent_skew[e]  = skew;
-      ent_set[e]   = p.set;
+      ent_set[e]   = set;
       ent_way[e]   = way;
       ent_data[e]  = line;
     endfunction
