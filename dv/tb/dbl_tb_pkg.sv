@@ -687,10 +687,9 @@ package dbl_tb_pkg;
     // Configuration writes mirrored into the model
     // -------------------------------------------------------------------------
 
-    task set_mode(int usable_ways, bit tie_skew1);
-      apb_write(REG_MODE, {23'd0, tie_skew1, 4'd0, 4'(usable_ways)});
-      model.usable_ways = usable_ways;
-      model.tie_skew1 = tie_skew1;
+    task set_mode(int usable_ways, bit tie_skew1, int reloc_attempts = 0);
+      apb_write(REG_MODE, {23'd0, tie_skew1, 2'd0, 2'(reloc_attempts), 4'(usable_ways)});
+      model.set_mode(usable_ways, reloc_attempts, tie_skew1);
     endtask
 
     task set_regions(int part, logic [15:0] bitmap);
