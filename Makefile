@@ -255,6 +255,17 @@ pnr: synth-layout
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/syn-layout/$(TOP).v
 
 # ------------------------------------------------------------------------------
+# Conflict rate at full size
+# ------------------------------------------------------------------------------
+
+# Installs per conflict at 10 and 9 usable ways against the buckets-and-balls
+# model, too long for make test (outside CI)
+.PHONY: conflict-rate
+conflict-rate:
+	@python3 dv/run_tests.py --sim verilator --build-dir $(BUILD)/conflict-rate --jobs 2 \
+	  --tests dv/tests/conflict_rate.list
+
+# ------------------------------------------------------------------------------
 # Checks not built yet
 # ------------------------------------------------------------------------------
 
