@@ -96,6 +96,27 @@ victim_stats               Victims of partitions of 1, 3 and 8 regions lie    5.
                            chi-square over entries and regions
 index_model                Index function over 7 million addresses,           5.1
                            chi-square at 2,048 and 128 sets
+relocation_serial          Serialized traffic on three sets per skew, with    5.2, 5.7
+                           0 to 3 relocation attempts and both tie-break
+                           modes, every placement, relocation, victim and
+                           conflict eviction predicted, relocation and
+                           per-domain conflict counters
+usable_ways_lowered        Usable ways lowered to 8 halfway through           5.3
+                           ``relocation_serial`` traffic, lines in the upper
+                           ways keep hitting
+relocation_miss_in_flight  Relocation moves the tag of a read whose memory    5.7
+                           read is outstanding, the line then hits with its
+                           own data
+conflict_eviction          Conflict choice skips the tag of a fill in         5.7
+                           flight that it would pick otherwise (finding R2)
+conflict_locked            One-region partition with its entry held: four     5.4, 5.6
+                           locked draws then uncached within a bound, and a
+                           conflict without candidates served uncached
+                           (finding R7)
+mode_change_concurrent     Usable ways, tie-break and relocation changed      7.1
+                           under concurrent traffic, data checked
+conflict_rate              Installs per conflict at 10 and 9 usable ways,     5.7
+                           within 15% of ``dv/model/buckets.py``
 =========================  =================================================  ==========
 
 The write-back buffer tests hold write responses in the memory model and
@@ -182,13 +203,6 @@ its feature lands.
 =============================  =================================================
 Test                           Case
 =============================  =================================================
-relocation_serial              Every relocation predicted by the model
-relocation_miss_in_flight      Relocation moves a tag whose line has a fill in flight
-conflict_eviction              Conflict eviction within the partition, skipping
-                               locked and busy tags (finding R2)
-conflict_rate                  Installs per conflict at 10 and 9 usable ways against
-                               the buckets-and-balls model (``doc/design.rst``,
-                               section 10)
 partition_shares               Four partitions at 4:2:1:1, shares and p99 latency
 region_reassign_installing     Region reassigned while its partition installs
 walker_hot_line                A hot line of the removed region keeps its tracker
