@@ -128,23 +128,19 @@ task conflict_setup(output ref_dom_t doms[$]);
   doms = '{8'd0, 8'd1, 8'd2};
 endtask
 
-int hot0_sets[ref_dom_t][$];
-int hot1_sets[ref_dom_t][$];
+int hot0_sets[$];
+int hot1_sets[$];
 
-// Lines of three sets per skew, or of every set at the formal size
+// Lines of three sets per skew, or of every set at the formal size. Every
+// domain uses the same sets.
 function ref_addr_t hot_addr(ref_dom_t dom);
   int hot_sets;
-  int sets0[$];
-  int sets1[$];
-  if (!hot0_sets.exists(dom)) begin
+  if (hot0_sets.size() == 0) begin
     hot_sets = (SETS <= 4) ? SETS : 3;
-    pick_sets(hot_sets, sets0);
-    pick_sets(hot_sets, sets1);
-    hot0_sets[dom] = sets0;
-    hot1_sets[dom] = sets1;
+    pick_sets(hot_sets, hot0_sets);
+    pick_sets(hot_sets, hot1_sets);
   end
-  return addr_in_sets(dom, hot0_sets[dom][$urandom_range(hot0_sets[dom].size() - 1)],
-                      hot1_sets[dom]);
+  return addr_in_sets(dom, hot0_sets[$urandom_range(hot0_sets.size() - 1)], hot1_sets);
 endfunction
 
 function ref_req hot_request(ref_addr_t pool[$], ref_dom_t pool_dom[$]);
@@ -190,6 +186,7 @@ task hot_traffic(int reloc, bit tie_skew1, int lower);
 
   // Pool twice the ways of the hot sets, so the sets stay full
   per_dom = (SETS <= 4) ? 2 * ENTRIES / doms.size() : 2 * 2 * 3 * WAYS / doms.size();
+  hot0_sets.delete();
   foreach (doms[d]) begin
     for (int i = 0; i < per_dom; i++) begin
       pool.push_back(hot_addr(doms[d]));
@@ -241,6 +238,14 @@ task test_usable_ways_lowered();
     return;
   end
   hot_traffic(plusarg_int("RELOC", 0), 1'(plusarg_int("TIE", 0)), lower);
+endtask
+
+// Full-line write of a new line outside the given sets, one generator output
+task filler_write(ref_dom_t dom, int avoid0[$], int avoid1[$]);
+  ref_addr_t a;
+  do a = fresh_addr(dom);
+  while (model.set_index(0, dom, a) inside {avoid0} || model.set_index(1, dom, a) inside {avoid1});
+  check_write(a, dom, rand_line());
 endtask
 
 // -----------------------------------------------------------------------------
@@ -309,7 +314,7 @@ task test_relocation_miss_in_flight();
       copy.hold_entry(px.entry, 1);
       py = copy.predict(mk(REF_READ, y, dom));
       if (px.install && px.skew == 1 && py.relocated && py.reloc_addr == x) found = 1;
-      else fill_one(dom);
+      else filler_write(dom, '{s0, t0}, '{s1, u1});
     end
     if (!found) begin
       fail("generator never picked the tag in flight");
@@ -443,6 +448,17 @@ endtask
 // R7: one-region partition whose entry is held (formal size)
 // -----------------------------------------------------------------------------
 
+function bit part_tag_in_sets(int region, int set0, int set1);
+  int i;
+  for (int s = 0; s < 2; s++) begin
+    i = (s == 0) ? set0 : set1;
+    for (int w = 0; w < WAYS; w++)
+      if (model.tag_valid[s][i][w] && model.tag_fptr[s][i][w] / (ENTRIES / 16) == region)
+        return 1;
+  end
+  return 0;
+endfunction
+
 task test_conflict_locked();
   ref_dom_t doms[$];
   ref_dom_t dom;
@@ -454,10 +470,12 @@ task test_conflict_locked();
   int region;
   int set0;
   int set1;
+  int uncached_conflicts;
   longint limit;
   bring_up();
   dom = 8'd4;
   doms = '{8'd0, dom};
+  uncached_conflicts = 0;
   region = $urandom_range(15);
   set_regions(0, 16'hFFFF & ~(16'h1 << region));
   set_regions(5, 16'h1 << region);
@@ -487,34 +505,41 @@ task test_conflict_locked();
       issue(locked[i]);
       if (!locked[i].pred.uncached || locked[i].pred.outputs != 4)
         fail("model did not predict four locked draws");
-      wait_done(locked[i], 64 + 2 * mem.rd_latency);
+    end
+    while (drv_q.size() != 0) @(negedge vif.clk);
+    repeat (LOCKED_READ_BOUND) @(negedge vif.clk);
+    if (rx.done) fail("first miss completed before the locked requests were decided");
+    foreach (locked[i]) begin
+      wait_done(locked[i], 2 * LOCKED_READ_BOUND + 2 * mem.rd_latency);
       if (locked[i].done_cycle - locked[i].accept_cycle >
           LOCKED_READ_BOUND + mem.rd_latency + LOCKED_RSP_SLACK)
         fail($sformatf("locked request answered after %0d cycles, bound %0d",
                        locked[i].done_cycle - locked[i].accept_cycle,
                        LOCKED_READ_BOUND + mem.rd_latency + LOCKED_RSP_SLACK));
     end
-    if (rx.done) fail("first miss completed before the locked requests");
-
-    // A conflict whose only tags lie outside the partition is served uncached
-    a = fresh_addr(dom);
-    set0 = model.set_index(0, dom, a);
-    set1 = model.set_index(1, dom, a);
     wait_done(rx);
     model.hold_entry(rx.pred.entry, 0);
     finish_batch();
     mem.rd_latency = 20;
+
+    // A conflict whose tags all lie outside the partition is served uncached
+    do a = fresh_addr(dom);
+    while (model.set_index(rx.pred.skew, dom, a) == rx.pred.set);
+    set0 = model.set_index(0, dom, a);
+    set1 = model.set_index(1, dom, a);
     for (int n = 0; n < 8 * WAYS && !sets_full(model, dom, a); n++)
       check_write(same_sets_addr(8'd0, set0, set1), 8'd0, rand_line());
-    if (sets_full(model, dom, a)) begin
+    if (sets_full(model, dom, a) && !part_tag_in_sets(region, set0, set1)) begin
       r = mk(REF_READ, a, dom);
       check_serial(r);
       if (!r.pred.conflict || !r.pred.uncached) fail("model did not predict an uncached conflict");
+      uncached_conflicts++;
     end
 
     check_read(x, dom);
     for (int i = 0; i < 8; i++) fill_one(8'd0);
   end
+  if (uncached_conflicts == 0) fail("stimulus made no conflict without candidates");
   compare_memory();
   conflict_counters_expect(doms);
 endtask
