@@ -131,12 +131,12 @@ endtask
 int hot0_sets[$];
 int hot1_sets[$];
 
-// Lines of three sets per skew, or of every set at the formal size. Every
+// Lines of three sets per skew, two at the formal size. Every
 // domain uses the same sets.
 function ref_addr_t hot_addr(ref_dom_t dom);
   int hot_sets;
   if (hot0_sets.size() == 0) begin
-    hot_sets = (SETS <= 4) ? SETS : 3;
+    hot_sets = (SETS <= 4) ? 2 : 3;
     pick_sets(hot_sets, hot0_sets);
     pick_sets(hot_sets, hot1_sets);
   end
