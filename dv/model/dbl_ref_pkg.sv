@@ -398,6 +398,20 @@ package dbl_ref_pkg;
       ent_dirty[e] = 0;
     endfunction
 
+    // Region walk: valid entries in ascending order, dirty lines written back
+    function void walk_region(int region, ref_pred p);
+      int e;
+      for (int k = 0; k < (1 << REF_OFFSET_W); k++) begin
+        e = region * (1 << REF_OFFSET_W) + k;
+        if (!ent_valid[e]) continue;
+        if (ent_dirty[e]) begin
+          cnt_writebacks++;
+          void'(mem_write(p, tag_addr[ent_skew[e]][ent_set[e]][ent_way[e]], ent_data[e], '1));
+        end
+        remove_entry(e);
+      end
+    endfunction
+
     // -------------------------------------------------------------------------
     // Serialized prediction
     // -------------------------------------------------------------------------
