@@ -4,12 +4,1154 @@
 // =============================================================================
 
 // -----------------------------------------------------------------------------
+// Partition test state
+// -----------------------------------------------------------------------------
+
+localparam logic [15:0] REG_PART_WEIGHT       = 16'h0104;
+localparam logic [15:0] REG_CNT_RELOC_ATTEMPT = 16'h0814;
+localparam logic [15:0] REG_CNT_RELOC_SUCCESS = 16'h0818;
+localparam int          STATUS_WALK_BUSY      = 4;
+
+// Weights of the four sharing partitions, in grants per round
+localparam int SHARE_WEIGHT[4] = '{4, 2, 1, 1};
+
+// Allowed distance of a partition's share of response beats from its weight
+// share, in percent of that share
+localparam int SHARE_TOLERANCE_PCT = 10;
+
+// A source keeps this many requests beyond its part of the response room, so
+// its queue holds a request whenever admission looks at it
+localparam int SHARE_QUEUED = 4;
+
+// The weight shares hold only while every queue has a request, so a window in
+// which a queue was empty for longer is a stimulus failure
+localparam int SHARE_BUSY_MIN_PCT = 90;
+
+localparam int SHARE_LINES  = 48;
+localparam int SHARE_WARMUP = 2000;
+
+// An install may reach the install engine this many cycles after its draw
+localparam int DRAW_TO_INSTALL_SLACK = 16;
+
+bit        share_stop;
+bit        share_window;
+ref_req    share_open   [4][$];
+ref_req    share_sent   [4][$];
+ref_addr_t share_lines  [4][$];
+longint    share_busy   [4];
+longint    share_cycles;
+bit        share_watch_on;
+longint    install_cycle[$];
+bit        install_clock_on;
+longint    trk_held     [PARTITIONS];
+longint    trk_held_max;
+longint    trk_over;
+
+// -----------------------------------------------------------------------------
+// Register helpers
+// -----------------------------------------------------------------------------
+
+task part_weight(int part, int value, bit expect_err = 0);
+  apb_write(REG_PART_WEIGHT + 16'(16 * part), 32'(value), expect_err);
+endtask
+
+task walk_busy(output bit busy);
+  logic [31:0] status;
+  apb_read(REG_STATUS, status);
+  busy = status[STATUS_WALK_BUSY];
+endtask
+
+// Clears regions of a partition, and the model walks them
+task remove_regions(int part, logic [15:0] bits, ref_pred p);
+  apb_write(REG_PART_REGIONS + 16'(16 * part), {16'd0, model.part_regions[part] & ~bits});
+  model.part_regions[part] &= ~bits;
+  for (int r = 0; r < 16; r++) if (bits[r]) model.walk_region(r, p);
+  model.hitmiss_known = 0;
+endtask
+
+// A refused write leaves every bitmap as the model holds it
+task refuse_regions(int part, logic [15:0] bitmap);
+  apb_write(REG_PART_REGIONS + 16'(16 * part), {16'd0, bitmap}, 1);
+  for (int q = 0; q < PARTITIONS; q++)
+    apb_expect(REG_PART_REGIONS + 16'(16 * q), {16'd0, model.part_regions[q]});
+endtask
+
+// Memory traffic of a walk against the model, once the walker is idle
+task finish_walk(ref_pred p);
+  ref_req probe;
+  wait_walk_done();
+  wait_axi(p, 400000);
+  probe = mk(REF_CLEAN_INV, '0, '0);
+  compare_axi(probe, p);
+endtask
+
+function int region_of(int entry);
+  return entry >> REF_OFFSET_W;
+endfunction
+
+// Lines the model holds in one region
+function void region_lines(int region, output ref_addr_t addrs[$], output ref_dom_t doms[$],
+                           output int dirty);
+  int e;
+  addrs.delete();
+  doms.delete();
+  dirty = 0;
+  for (int k = 0; k < (1 << REF_OFFSET_W); k++) begin
+    e = region * (1 << REF_OFFSET_W) + k;
+    if (!model.ent_valid[e]) continue;
+    addrs.push_back(entry_addr(e));
+    doms.push_back(entry_dom(e));
+    if (model.ent_dirty[e]) dirty++;
+  end
+endfunction
+
+// Region of the bitmap with the most valid lines
+function int fullest_region(logic [15:0] bitmap);
+  ref_addr_t addrs[$];
+  ref_dom_t doms[$];
+  int dirty;
+  int best;
+  int most;
+  best = -1;
+  most = -1;
+  for (int r = 0; r < 16; r++) begin
+    if (!bitmap[r]) continue;
+    region_lines(r, addrs, doms, dirty);
+    if (addrs.size() + dirty > most) begin
+      most = addrs.size() + dirty;
+      best = r;
+    end
+  end
+  return best;
+endfunction
+
+// -----------------------------------------------------------------------------
+// Serialized requests with their install entry
+// -----------------------------------------------------------------------------
+
+// The install command of a serialized miss must name the entry the model drew
+task serial_entry(ref_req r);
+  int prior;
+  prior = dbl_stats_pkg::install_log.size();
+  serial(r);
+  if (r.pred.install) begin
+    if (dbl_stats_pkg::install_log.size() != prior + 1)
+      fail($sformatf("%0d install commands for one install: %s",
+                     dbl_stats_pkg::install_log.size() - prior, r.show()));
+    else if (dbl_stats_pkg::install_log[prior].fptr != r.pred.entry)
+      fail($sformatf("install into entry %0d, model draws %0d with bitmap %04h: %s",
+                     dbl_stats_pkg::install_log[prior].fptr, r.pred.entry,
+                     model.part_regions[model.domain_part[r.dom]], r.show()));
+  end else if (dbl_stats_pkg::install_log.size() != prior) begin
+    fail($sformatf("install command for a request the model does not install: %s", r.show()));
+  end
+endtask
+
+task fill_lines(ref_dom_t dom, int count);
+  ref_req r;
+  for (int i = 0; i < count; i++) begin
+    case ($urandom_range(3))
+      0: r = mk(REF_READ, fresh_addr(dom), dom);
+      1: r = mk(REF_WRITE, fresh_addr(dom), dom, rand_line(), rand_partial_be());
+      2: r = mk(REF_STASH, fresh_addr(dom), dom, rand_line());
+      default: r = mk(REF_WRITE, fresh_addr(dom), dom, rand_line());
+    endcase
+    serial_entry(r);
+  end
+endtask
+
+// Dirty lines written into one region until it holds the wanted number
+task fill_region_dirty(ref_dom_t dom, int region, int wanted);
+  ref_addr_t addrs[$];
+  ref_dom_t doms[$];
+  int dirty;
+  for (int n = 0; n < 100 * wanted + 400; n++) begin
+    region_lines(region, addrs, doms, dirty);
+    if (dirty >= wanted) return;
+    serial_entry(mk(REF_WRITE, fresh_addr(dom), dom, rand_line()));
+  end
+  fail($sformatf("region %0d never held %0d dirty lines", region, wanted));
+  finish_test();
+endtask
+
+// Reads of walked lines go to memory; lines whose sets are full are skipped
+// because a conflict there is not part of this test
+task reread_walked(ref_addr_t addrs[$], ref_dom_t doms[$]);
+  ref_req r;
+  int done;
+  done = 0;
+  foreach (addrs[i]) begin
+    if (sets_full(model, doms[i], addrs[i])) continue;
+    r = mk(REF_READ, addrs[i], doms[i]);
+    serial_entry(r);
+    if (r.pred.hit) fail($sformatf("model still holds walked line %011h", addrs[i]));
+    done++;
+  end
+  if (addrs.size() > 0 && done == 0) fail("stimulus: no walked line could be read again");
+endtask
+
+// -----------------------------------------------------------------------------
+// Walker, serialized
+// -----------------------------------------------------------------------------
+
+task test_walk_serial();
+  ref_pred p;
+  ref_addr_t addrs[$];
+  ref_addr_t more[$];
+  ref_dom_t doms[$];
+  ref_dom_t more_doms[$];
+  ref_req r;
+  bit busy;
+  int dirty;
+  int fill;
+  int first;
+  int second;
+  int third;
+  int fourth;
+  bring_up();
+  dbl_stats_pkg::clear_logs();
+  dbl_stats_pkg::logging = 1;
+  set_memory(40);
+  set_regions(0, 16'h003F);
+  set_regions(1, 16'h0F00);
+  set_domain_part(2, 1);
+  fill = (ENTRIES < 64) ? 8 : 420;
+  for (int i = 0; i < fill; i++) fill_lines((i % 2) ? 8'd5 : 8'd1, 1);
+  fill_lines(8'd2, fill / 3);
+  check_counters();
+
+  // One region removed: draws stop there, lines cleaned and invalidated
+  first = fullest_region(model.part_regions[0]);
+  fill_region_dirty(8'd1, first, 1);
+  region_lines(first, addrs, doms, dirty);
+  $display("walk of region %0d: %0d lines, %0d dirty", first, addrs.size(), dirty);
+  mem.wr_latency = 200;
+  mem.clear_logs();
+  p = new();
+  remove_regions(0, 16'h1 << first, p);
+  walk_busy(busy);
+  if (!busy) fail("STATUS.WALK_BUSY clear right after a region was removed");
+  if (dirty == 0) fail("stimulus: the walked region holds no dirty line");
+
+  // Adds of the walked region or of an owned one are refused
+  refuse_regions(1, model.part_regions[1] | (16'h1 << first));
+  refuse_regions(0, model.part_regions[0] | (16'h1 << first));
+  refuse_regions(1, model.part_regions[1] | (model.part_regions[0] & (~model.part_regions[0] + 16'd1)));
+  finish_walk(p);
+  walk_busy(busy);
+  if (busy) fail("STATUS.WALK_BUSY still set after the walk");
+  mem.wr_latency = 40;
+  reread_walked(addrs, doms);
+  fill_lines(8'd1, fill / 4);
+  compare_memory();
+  check_counters();
+
+  // Two regions removed back to back, the second waiting for the first
+  second = fullest_region(model.part_regions[0]);
+  region_lines(second, addrs, doms, dirty);
+  third = fullest_region(model.part_regions[0] & ~(16'h1 << second));
+  region_lines(third, more, more_doms, dirty);
+  mem.wr_latency = 200;
+  mem.clear_logs();
+  p = new();
+  remove_regions(0, 16'h1 << second, p);
+  remove_regions(0, 16'h1 << third, p);
+  walk_busy(busy);
+  if (!busy) fail("STATUS.WALK_BUSY clear after two regions were removed");
+  refuse_regions(1, model.part_regions[1] | (16'h1 << third));
+  refuse_regions(1, model.part_regions[1] | (16'h1 << second));
+  finish_walk(p);
+  mem.wr_latency = 40;
+  reread_walked(addrs, doms);
+  reread_walked(more, more_doms);
+
+  // Two regions cleared by one write
+  fill_lines(8'd5, fill / 4);
+  fourth = fullest_region(model.part_regions[0]);
+  third = fullest_region(model.part_regions[0] & ~(16'h1 << fourth));
+  region_lines(fourth, addrs, doms, dirty);
+  region_lines(third, more, more_doms, dirty);
+  mem.wr_latency = 200;
+  mem.clear_logs();
+  p = new();
+  remove_regions(0, (16'h1 << fourth) | (16'h1 << third), p);
+  walk_busy(busy);
+  if (!busy) fail("STATUS.WALK_BUSY clear after two regions were removed in one write");
+  finish_walk(p);
+  mem.wr_latency = 40;
+  reread_walked(addrs, doms);
+  reread_walked(more, more_doms);
+  fill_lines(8'd1, fill / 4);
+  compare_memory();
+  check_counters();
+
+  // A walked region is free and may go to another partition
+  set_regions(1, model.part_regions[1] | (16'h1 << first));
+  apb_expect(REG_PART_REGIONS + 16'd16, {16'd0, model.part_regions[1]});
+  fill_lines(8'd2, fill / 4);
+
+  // Every region of partition 1 removed: its requests are served uncached
+  region_lines(first, addrs, doms, dirty);
+  mem.clear_logs();
+  p = new();
+  remove_regions(1, model.part_regions[1], p);
+  finish_walk(p);
+  for (int i = 0; i < 2; i++) begin
+    r = mk(REF_READ, fresh_addr(8'd2), 8'd2);
+    serial_entry(r);
+    if (!r.pred.uncached) fail("model installs for a partition without regions");
+    serial_entry(mk(REF_READ, r.addr, 8'd2));
+    serial_entry(mk(REF_WRITE, r.addr, 8'd2, rand_line(), rand_partial_be()));
+    serial_entry(mk(REF_STASH, r.addr, 8'd2, rand_line(), rand_partial_be()));
+    serial_entry(mk(REF_WRITE, r.addr, 8'd2, rand_line()));
+    serial_entry(mk(REF_READ, r.addr, 8'd2));
+    serial_entry(mk(REF_CLEAN_INV, r.addr, 8'd2));
+  end
+  foreach (addrs[i]) if (doms[i] == 8'd2) serial_entry(mk(REF_READ, addrs[i], doms[i]));
+  compare_memory();
+  check_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Walker and reset (R5)
+// -----------------------------------------------------------------------------
+
+// Cycles from reset release to the end of a walk of empty regions
+function longint empty_walk_bound();
+  return longint'((SETS > 256) ? SETS : 256) + 8 + 20 * ENTRIES + 2000;
+endfunction
+
+task expect_no_memory_traffic(string when);
+  foreach (mem.aw_log[i]) fail($sformatf("memory write of %011h %s", mem.aw_log[i], when));
+  foreach (mem.ar_log[i]) fail($sformatf("memory read of %011h %s", mem.ar_log[i], when));
+endtask
+
+task keys_after_reset();
+  load_keys();
+  wait_port_ready();
+  apb_expect(REG_STATUS, 32'h3, 32'h3);
+endtask
+
+task test_walk_reset();
+  ref_pred p;
+  ref_addr_t addrs[$];
+  ref_dom_t doms[$];
+  int dirty;
+  int region;
+  int wanted;
+  bit busy;
+
+  // Removed in the first cycle after the power-up reset, RAMs random
+  assert_reset(8);
+  mem.clear_logs();
+  apb_write(REG_PART_REGIONS, 32'h0000_FFFE);
+  model.part_regions[0] = 16'hFFFE;
+  apb_expect(REG_STATUS, 32'h10, 32'h11);
+  apb_write(REG_PART_REGIONS + 16'd16, 32'h0000_0001, 1);
+  apb_expect(REG_PART_REGIONS + 16'd16, 32'h0);
+  keys_after_reset();
+  wait_walk_done(empty_walk_bound());
+  repeat (32) @(posedge vif.clk);
+  expect_no_memory_traffic("after a walk of cleared RAM");
+  dbl_stats_pkg::clear_logs();
+  dbl_stats_pkg::logging = 1;
+  set_memory(40);
+  fill_lines(8'd1, 12);
+
+  // Dirty lines in a region, reset, and the region removed in the first cycle
+  region = $urandom_range(15, 1);
+  wanted = (ENTRIES < 64) ? 1 : 8;
+  mem.clear_logs();
+  p = new();
+  remove_regions(0, model.part_regions[0] & ~(16'h1 << region), p);
+  finish_walk(p);
+  fill_region_dirty(8'd1, region, wanted);
+  region_lines(region, addrs, doms, dirty);
+  assert_reset(3);
+  sync_model_memory();
+  mem.clear_logs();
+  apb_write(REG_PART_REGIONS, {16'd0, 16'hFFFF & ~(16'h1 << region)});
+  model.part_regions[0] = 16'hFFFF & ~(16'h1 << region);
+  apb_expect(REG_STATUS, 32'h10, 32'h11);
+  keys_after_reset();
+  wait_walk_done(empty_walk_bound());
+  repeat (32) @(posedge vif.clk);
+  expect_no_memory_traffic("after a walk of lines lost in reset");
+  foreach (addrs[i]) serial_entry(mk(REF_READ, addrs[i], doms[i]));
+
+  // Reset in the middle of a walk, APB read in the first cycle after it
+  set_regions(0, 16'h1 << region);
+  fill_region_dirty(8'd1, region, (ENTRIES < 64) ? wanted : 2 * wanted);
+  region_lines(region, addrs, doms, dirty);
+  mem.wr_latency = 400;
+  mem.clear_logs();
+  p = new();
+  remove_regions(0, 16'h1 << region, p);
+  walk_busy(busy);
+  if (!busy) fail("STATUS.WALK_BUSY clear right after a region was removed");
+  repeat (100) @(posedge vif.clk);
+  walk_busy(busy);
+  if (!busy) fail("stimulus: walk ended before the reset");
+  assert_reset(3);
+  apb_expect(REG_STATUS, 32'h0, 32'h1F);
+  apb_expect(REG_PART_REGIONS, 32'h0000_FFFF);
+  sync_model_memory();
+  mem.clear_logs();
+  mem.wr_latency = 40;
+  keys_after_reset();
+  repeat (200) @(posedge vif.clk);
+  walk_busy(busy);
+  if (busy) fail("STATUS.WALK_BUSY set after a reset with no region removed");
+  expect_no_memory_traffic("after a reset in the middle of a walk");
+  dbl_stats_pkg::clear_logs();
+  foreach (addrs[i]) serial_entry(mk(REF_READ, addrs[i], doms[i]));
+  fill_lines(8'd3, 12);
+  compare_memory();
+  check_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Region reassigned while its partition installs into it
+// -----------------------------------------------------------------------------
+
+task install_clock();
+  forever begin
+    @(posedge vif.clk);
+    while (install_cycle.size() < dbl_stats_pkg::install_log.size())
+      install_cycle.push_back(vif.cycle);
+  end
+endtask
+
+task start_install_clock();
+  dbl_stats_pkg::clear_logs();
+  install_cycle.delete();
+  dbl_stats_pkg::logging = 1;
+  if (install_clock_on) return;
+  install_clock_on = 1;
+  fork
+    install_clock();
+  join_none
+endtask
+
+task test_region_reassign();
+  ref_addr_t pool[$];
+  int event_part[$];
+  int event_region[$];
+  longint event_start[$];
+  longint event_end[$];
+  logic [15:0] initial_map[2];
+  int from;
+  int to;
+  int region;
+  int count;
+  int part;
+  int owned;
+  longint installed;
+  logic [15:0] candidates;
+  bring_up();
+  set_regions(0, 16'h0003);
+  set_regions(1, 16'h000C);
+  set_domain_part(2, 1);
+  initial_map[0] = 16'h0003;
+  initial_map[1] = 16'h000C;
+  for (int r = 0; r < 16; r++) begin
+    if (initial_map[0][r] || initial_map[1][r]) begin
+      event_part.push_back(initial_map[0][r] ? 0 : 1);
+      event_region.push_back(r);
+      event_start.push_back(0);
+      event_end.push_back(-1);
+    end
+  end
+  start_install_clock();
+  serial_mode = 0;
+  randomize_memory();
+  rsp_ready_pct = $urandom_range(100, 60);
+  if (!$value$plusargs("COUNT=%d", count)) count = 6000;
+  build_pool(pool, (ENTRIES < 64) ? 24 : 3 * ENTRIES / 8);
+  traffic_stop = 0;
+  fork
+    random_traffic(pool, count, 3);
+  join_none
+
+  // Regions move between partitions 0 and 1 while both install
+  for (int k = 0; k < 6 && !traffic_stop; k++) begin
+    repeat ($urandom_range(1500, 400)) @(posedge vif.clk);
+    from = (k % 2 == 0) ? 0 : 1;
+    to = 1 - from;
+    candidates = model.part_regions[from];
+    if ($countones(candidates) < 2) begin
+      from = to;
+      to = 1 - from;
+      candidates = model.part_regions[from];
+    end
+    region = -1;
+    for (int r = 0; r < 16; r++) if (candidates[r] && (region < 0 || $urandom_range(1))) region = r;
+    apb_write(REG_PART_REGIONS + 16'(16 * from), {16'd0, candidates & ~(16'h1 << region)});
+    model.part_regions[from] = candidates & ~(16'h1 << region);
+    foreach (event_region[i])
+      if (event_region[i] == region && event_end[i] < 0) event_end[i] = vif.cycle;
+    wait_walk_done();
+    apb_write(REG_PART_REGIONS + 16'(16 * to), {16'd0, model.part_regions[to] | (16'h1 << region)});
+    model.part_regions[to] |= 16'h1 << region;
+    event_part.push_back(to);
+    event_region.push_back(region);
+    event_start.push_back(vif.cycle);
+    event_end.push_back(-1);
+    $display("region %0d moved from partition %0d to %0d at cycle %0d", region, from, to,
+             vif.cycle);
+  end
+  traffic_stop = 1;
+  wait_idle(400000);
+
+  // Every install lies in a region its partition owned shortly prior
+  foreach (dbl_stats_pkg::install_log[i]) begin
+    if (i >= install_cycle.size()) break;
+    part = model.domain_part[dbl_stats_pkg::install_log[i].dom];
+    region = region_of(dbl_stats_pkg::install_log[i].fptr);
+    installed = install_cycle[i];
+    owned = 0;
+    foreach (event_region[j])
+      if (event_region[j] == region && event_part[j] == part && event_start[j] <= installed &&
+          (event_end[j] < 0 || installed <= event_end[j] + DRAW_TO_INSTALL_SLACK))
+        owned = 1;
+    if (!owned)
+      fail($sformatf("install in cycle %0d of partition %0d into entry %0d, region %0d not its own",
+                     installed, part, dbl_stats_pkg::install_log[i].fptr, region));
+  end
+  $display("%0d installs checked against region ownership", dbl_stats_pkg::install_log.size());
+  flush_and_compare();
+endtask
+
+// -----------------------------------------------------------------------------
+// Stash into the named domain's partition
+// -----------------------------------------------------------------------------
+
+task test_stash_partition();
+  ref_addr_t keep[$];
+  ref_dom_t keep_dom[$];
+  line_t keep_data[$];
+  ref_addr_t held[$];
+  ref_addr_t a;
+  ref_req r;
+  ref_req reads[$];
+  line_be_t be;
+  int count;
+  int e;
+  bring_up();
+  dbl_stats_pkg::clear_logs();
+  dbl_stats_pkg::logging = 1;
+  set_memory(40);
+  set_regions(0, 16'h00FF);
+  set_regions(1, 16'hFF00);
+  set_domain_part(2, 1);
+  set_domain_part(6, 1);
+
+  // Lines of partition 1, dirty and clean
+  count = (ENTRIES < 64) ? 6 : 96;
+  for (int i = 0; i < count; i++) fill_lines((i % 2) ? 8'd2 : 8'd6, 1);
+
+  // Stashes of partition 0 domains, every victim predicted
+  count = (ENTRIES < 64) ? 24 : 240;
+  for (int i = 0; i < count; i++) begin
+    be = ($urandom_range(1)) ? '1 : rand_partial_be();
+    case ($urandom_range(4))
+      0: r = mk(REF_STASH, fresh_addr(8'd1), 8'd1, rand_line(), be);
+      1: r = mk(REF_STASH, fresh_addr(8'd4), 8'd4, rand_line(), be);
+      2: begin
+        if (held.size() == 0) held.push_back(fresh_addr(8'd1));
+        r = mk(REF_STASH, held[$urandom_range(held.size() - 1)], 8'd1, rand_line(), be);
+      end
+      default: begin
+        // A partition 1 line stashed by a partition 0 domain is a copy of its own
+        e = -1;
+        for (int k = 0; k < 64 && e < 0; k++) begin
+          e = (8 + $urandom_range(7)) * (1 << REF_OFFSET_W) + $urandom_range((1 << REF_OFFSET_W) - 1);
+          if (!model.ent_valid[e] || sets_full(model, 8'd1, entry_addr(e)) ||
+              model.holds(8'd1, entry_addr(e)))
+            e = -1;
+        end
+        a = (e < 0) ? fresh_addr(8'd1) : entry_addr(e);
+        r = mk(REF_STASH, a, 8'd1, rand_line(), be);
+      end
+    endcase
+    if (sets_full(model, r.dom, r.addr) && !model.holds(r.dom, r.addr)) continue;
+    serial_entry(r);
+    if (r.pred.install) begin
+      if (!model.part_regions[0][region_of(r.pred.entry)])
+        fail($sformatf("model installs a partition 0 stash in region %0d", region_of(r.pred.entry)));
+      if (r.dom == 8'd1) held.push_back(r.addr);
+    end
+  end
+  for (int k = 0; k < ENTRIES; k++) begin
+    if (!model.ent_valid[k] || model.part_regions[0][region_of(k)]) continue;
+    keep.push_back(entry_addr(k));
+    keep_dom.push_back(entry_dom(k));
+    keep_data.push_back(model.ent_data[k]);
+  end
+  foreach (keep[i]) begin
+    r = mk(REF_READ, keep[i], keep_dom[i]);
+    serial_entry(r);
+    if (!r.pred.hit) fail($sformatf("model lost partition 1 line %011h", keep[i]));
+  end
+  check_counters();
+
+  // Stash flood of partition 0, then every partition 1 line still hits
+  serial_mode = 0;
+  mem.clear_logs();
+  count = (ENTRIES < 64) ? 64 : ENTRIES * 2;
+  for (int i = 0; i < count; i++) begin
+    send(mk(REF_STASH, rand_addr(), (i % 2) ? 8'd1 : 8'd4, rand_line(),
+            ($urandom_range(1)) ? '1 : rand_partial_be()));
+    while (drv_q.size() > 16) @(posedge vif.clk);
+  end
+  wait_idle(800000);
+  foreach (mem.aw_log[i])
+    foreach (keep[j])
+      if (mem.aw_log[i] == keep[j]) fail($sformatf("partition 1 line %011h written back by the flood", keep[j]));
+  serial_mode = 1;
+  mem.clear_logs();
+  foreach (keep[i]) begin
+    r = mk(REF_READ, keep[i], keep_dom[i]);
+    r.exp_check = CHECK_EXACT;
+    r.exp_data = keep_data[i];
+    reads.push_back(r);
+    send(r);
+  end
+  wait_idle(40000);
+  foreach (mem.ar_log[i]) fail($sformatf("memory read of %011h after the stash flood", mem.ar_log[i]));
+  $display("%0d partition 1 lines hit after %0d stashes of partition 0", keep.size(), count);
+  flush_and_compare();
+endtask
+
+// -----------------------------------------------------------------------------
+// R6: minimum raised while another partition holds every tracker
+// -----------------------------------------------------------------------------
+
+// Credits and trackers held, counted as admission counts them
+task tracker_sum_watch();
+  longint sum;
+  trk_held_max = 0;
+  trk_over = 0;
+  foreach (trk_held[p]) trk_held[p] = 0;
+  forever begin
+    @(posedge vif.clk);
+    if (!vif.rst_n) continue;
+    if (vif.adm_fire && !vif.adm_replay) trk_held[vif.adm_part]++;
+    if (vif.credit_valid) trk_held[vif.credit_part]--;
+    if (vif.trk_free_valid) trk_held[vif.trk_free_part]--;
+    sum = 0;
+    foreach (trk_held[p]) sum += trk_held[p];
+    if (sum > trk_held_max) trk_held_max = sum;
+    if (sum > TRACKERS) begin
+      if (trk_over == 0)
+        fail($sformatf("%0d credits and trackers held, %0d trackers", sum, TRACKERS));
+      trk_over++;
+    end
+  end
+endtask
+
+function int open_of(ref_dom_t dom);
+  int c;
+  c = 0;
+  foreach (inflight[i]) if (inflight[i].dom == dom) c++;
+  return c;
+endfunction
+
+task test_r6_min_raise();
+  ref_req sent[$];
+  ref_req r;
+  longint limit;
+  longint longest;
+  int raise;
+  bring_up();
+  set_regions(0, 16'h00FF);
+  set_regions(1, 16'hFF00);
+  set_domain_part(2, 1);
+  serial_mode = 0;
+  set_memory(400);
+  fork
+    tracker_sum_watch();
+  join_none
+
+  for (int round = 0; round < 3; round++) begin
+    // Partition 1 takes every tracker
+    traffic_stop = 0;
+    fork
+      while (!traffic_stop) begin
+        if (open_of(8'd2) < TRACKERS + 8) send(mk(REF_READ, rand_addr(), 8'd2));
+        else @(posedge vif.clk);
+      end
+    join_none
+    limit = vif.cycle + 20000;
+    while (trk_held[1] < TRACKERS && vif.cycle < limit) @(posedge vif.clk);
+    if (trk_held[1] < TRACKERS) fail("stimulus: partition 1 never held every tracker");
+
+    // Minimum of partition 0 raised, then its misses
+    raise = (TRACKERS - 1 < 4) ? TRACKERS - 1 : 4;
+    if (round == 2) raise = TRACKERS - 1;
+    part_min(0, raise);
+    sent.delete();
+    for (int i = 0; i < 2 * raise; i++) begin
+      r = (i % 3 == 2) ? mk(REF_WRITE, rand_addr(), 8'd1, rand_line(), partial_be()) :
+                         mk(REF_READ, rand_addr(), 8'd1);
+      sent.push_back(r);
+      send(r);
+    end
+    limit = vif.cycle + 40 * mem.rd_latency;
+    foreach (sent[i]) while (!sent[i].done && vif.cycle < limit) @(posedge vif.clk);
+    traffic_stop = 1;
+    wait_idle(400000);
+    longest = 0;
+    foreach (sent[i])
+      if (sent[i].done_cycle - sent[i].accept_cycle > longest)
+        longest = sent[i].done_cycle - sent[i].accept_cycle;
+    $display("METRIC r6_partition0_longest_%0d %0d", raise, longest);
+    part_min(0, 0);
+  end
+  $display("METRIC r6_held_max %0d", trk_held_max);
+  if (trk_held_max < TRACKERS) fail("stimulus: every tracker never held");
+  flush_and_compare();
+endtask
+
+// -----------------------------------------------------------------------------
+// Domain moved between partitions with requests queued
+// -----------------------------------------------------------------------------
+
+function ref_req move_request(ref_addr_t addrs[$]);
+  ref_addr_t a;
+  a = addrs[$urandom_range(addrs.size() - 1)];
+  case ($urandom_range(5))
+    0, 1: return mk(REF_READ, a, 8'd1);
+    2: return mk(REF_WRITE, a, 8'd1, rand_line(), partial_be());
+    3: return mk(REF_WRITE, a, 8'd1, rand_line());
+    4: return mk(REF_STASH, a, 8'd1, rand_line(), rand_be());
+    default: return mk(REF_CLEAN_INV, a, 8'd1);
+  endcase
+endfunction
+
+task test_domain_move();
+  ref_addr_t lines[$];
+  ref_addr_t addrs[$];
+  ref_req r;
+  ref_req prior[$];
+  int queued;
+  int to;
+  bring_up();
+  dbl_stats_pkg::clear_logs();
+  dbl_stats_pkg::logging = 1;
+  set_regions(0, 16'h00FF);
+  set_regions(1, 16'hFF00);
+  set_domain_part(2, 1);
+  set_memory(40);
+
+  // Lines stay where they are and hit after their domain moves
+  for (int i = 0; i < 8; i++) begin
+    r = mk(REF_WRITE, fresh_addr(8'd5), 8'd5, rand_line(), (i % 2) ? '1 : rand_partial_be());
+    serial_entry(r);
+    lines.push_back(r.addr);
+  end
+  set_domain_part(5, 1);
+  foreach (lines[i]) begin
+    if (!model.holds(8'd5, lines[i])) continue;
+    r = mk(REF_READ, lines[i], 8'd5);
+    serial_entry(r);
+    if (!r.pred.hit) fail("model misses a line of a moved domain");
+  end
+  for (int i = 0; i < 8; i++) begin
+    r = mk(REF_WRITE, fresh_addr(8'd5), 8'd5, rand_line());
+    serial_entry(r);
+    if (r.pred.install && !model.part_regions[1][region_of(r.pred.entry)])
+      fail("model installs a moved domain outside its new partition");
+  end
+  check_counters();
+
+  // Requests of domain 1 held in their queue by a maximum of one tracker
+  serial_mode = 0;
+  part_max(0, 1);
+  part_max(1, 1);
+  for (int round = 0; round < 10; round++) begin
+    set_memory((round % 2) ? 150 : 80);
+    addrs.delete();
+    for (int i = 0; i < 3; i++) addrs.push_back(rand_addr());
+    send(mk(REF_READ, rand_addr(), 8'd1));
+    prior.delete();
+    for (int i = 0; i < 10; i++) begin
+      r = move_request(addrs);
+      prior.push_back(r);
+      send(r);
+    end
+    wait_accepted(prior[$]);
+    queued = 0;
+    foreach (prior[i]) if (!adm_cycle.exists(prior[i].seq)) queued++;
+    if (queued < 2) fail($sformatf("stimulus: %0d requests queued when the domain moved", queued));
+    to = 1 - int'(model.domain_part[1]);
+    set_domain_part(1, to);
+    for (int i = 0; i < 10; i++) begin
+      send(move_request(addrs));
+      if (i % 3 == 0) send(mk(REF_READ, addrs[$urandom_range(addrs.size() - 1)], 8'd2));
+      if (round % 3 == 0) repeat ($urandom_range(3)) @(posedge vif.clk);
+    end
+    wait_idle(80000);
+  end
+  flush_and_compare();
+endtask
+
+// -----------------------------------------------------------------------------
+// Weighted shares and hit latency of saturating partitions
+// -----------------------------------------------------------------------------
+
+function ref_dom_t share_dom(int part);
+  return 8'(part + 1);
+endfunction
+
+task share_setup(logic [15:0] bitmaps[4]);
+  for (int p = 0; p < 4; p++) set_regions(p, bitmaps[p]);
+  for (int p = 0; p < 4; p++) part_weight(p, SHARE_WEIGHT[p]);
+  for (int p = 0; p < 4; p++) set_domain_part(share_dom(p), p);
+endtask
+
+// Closed-loop source: a new request as soon as one of its own is answered
+task share_source(int part, int depth, bit miss);
+  ref_req r;
+  while (!share_stop) begin
+    for (int i = share_open[part].size() - 1; i >= 0; i--)
+      if (share_open[part][i].done) share_open[part].delete(i);
+    if (share_open[part].size() < depth) begin
+      if (miss) r = mk(REF_READ, rand_addr(), share_dom(part));
+      else r = mk(REF_READ, share_lines[part][$urandom_range(share_lines[part].size() - 1)],
+                  share_dom(part));
+      share_open[part].push_back(r);
+      share_sent[part].push_back(r);
+      send(r);
+    end else begin
+      @(posedge vif.clk);
+    end
+  end
+endtask
+
+// Cycles of the window in which each partition had a request waiting for admission
+task share_watch();
+  bit waiting[4];
+  int part;
+  forever begin
+    @(posedge vif.clk);
+    if (!share_window) continue;
+    share_cycles++;
+    foreach (waiting[p]) waiting[p] = 0;
+    foreach (inflight[i]) begin
+      if (inflight[i].seq == 0 || adm_cycle.exists(inflight[i].seq)) continue;
+      part = model.domain_part[inflight[i].dom];
+      if (part < 4) waiting[part] = 1;
+    end
+    foreach (waiting[p]) if (waiting[p]) share_busy[p]++;
+  end
+endtask
+
+task share_run(bit active[4], bit miss[4], int depth[4], int cycles, output real share[4],
+               output longint p99[4], output real busy[4]);
+  longint start;
+  longint stop;
+  longint answered[4];
+  longint total;
+  longint latencies[$];
+  if (!share_watch_on) begin
+    share_watch_on = 1;
+    fork
+      share_watch();
+    join_none
+  end
+  share_stop = 0;
+  share_cycles = 0;
+  for (int p = 0; p < 4; p++) begin
+    share_open[p].delete();
+    share_sent[p].delete();
+    share_busy[p] = 0;
+  end
+  for (int p = 0; p < 4; p++) begin
+    if (active[p]) begin
+      fork
+        automatic int part = p;
+        share_source(part, depth[part], miss[part]);
+      join_none
+    end
+  end
+  repeat (SHARE_WARMUP) @(posedge vif.clk);
+  start = vif.cycle;
+  share_window = 1;
+  repeat (cycles) @(posedge vif.clk);
+  share_window = 0;
+  stop = vif.cycle;
+  share_stop = 1;
+  wait_idle(400000);
+
+  // Responses answered and requests granted inside the window
+  total = 0;
+  for (int p = 0; p < 4; p++) begin
+    answered[p] = 0;
+    latencies.delete();
+    foreach (share_sent[p][i]) begin
+      if (share_sent[p][i].done_cycle >= start && share_sent[p][i].done_cycle < stop) answered[p]++;
+      if (adm_cycle.exists(share_sent[p][i].seq) && adm_cycle[share_sent[p][i].seq] >= start &&
+          adm_cycle[share_sent[p][i].seq] < stop && hit_latency(share_sent[p][i]) >= 0)
+        latencies.push_back(hit_latency(share_sent[p][i]));
+    end
+    p99[p] = percentile(latencies, 99);
+    busy[p] = (share_cycles == 0) ? 0.0 : 100.0 * real'(share_busy[p]) / real'(share_cycles);
+    total += answered[p];
+  end
+  for (int p = 0; p < 4; p++) share[p] = (total == 0) ? 0.0 : real'(answered[p]) / real'(total);
+endtask
+
+// Every partition alone, its queue kept non-empty, for the latency it has alone
+task share_alone(bit hitters[4], int cycles, output longint alone[4]);
+  bit active[4];
+  bit miss[4];
+  int depth[4];
+  real share[4];
+  longint p99[4];
+  real busy[4];
+  for (int p = 0; p < 4; p++) begin
+    alone[p] = -1;
+    if (!hitters[p]) continue;
+    foreach (active[q]) begin
+      active[q] = (q == p);
+      miss[q] = 0;
+      depth[q] = RSP_ROOM / 2 + 2 * SHARE_QUEUED;
+    end
+    share_run(active, miss, depth, cycles, share, p99, busy);
+    alone[p] = p99[p];
+    $display("partition %0d alone: p99 %0d cycles from admission grant, queue busy %0.1f%%", p,
+             p99[p], busy[p]);
+    if (busy[p] < SHARE_BUSY_MIN_PCT)
+      fail($sformatf("stimulus: partition %0d alone had a request queued in %0.1f%% of the window",
+                     p, busy[p]));
+  end
+endtask
+
+task share_warm(bit hitters[4]);
+  set_memory(40);
+  for (int p = 0; p < 4; p++) if (hitters[p]) warm_lines(share_dom(p), 40 + p, SHARE_LINES, share_lines[p]);
+  set_memory(60);
+endtask
+
+task test_partition_shares();
+  logic [15:0] bitmaps[4];
+  bit hitters[4];
+  bit miss[4];
+  int depth[4];
+  int cycles;
+  longint alone[4];
+  longint p99[4];
+  real share[4];
+  real busy[4];
+  real target;
+  bitmaps = '{16'h000F, 16'h00F0, 16'h0F00, 16'hF000};
+  bring_up();
+  share_setup(bitmaps);
+  if (!$value$plusargs("COUNT=%d", cycles)) cycles = 20000;
+  hitters = '{1, 1, 1, 1};
+  share_warm(hitters);
+  serial_mode = 0;
+  share_alone(hitters, cycles / 4, alone);
+
+  // All four together, each source sized to its part of the response room
+  foreach (depth[p]) begin
+    miss[p] = 0;
+    depth[p] = RSP_ROOM / 2 * SHARE_WEIGHT[p] / 8 + SHARE_QUEUED;
+  end
+  share_run(hitters, miss, depth, cycles, share, p99, busy);
+  for (int p = 0; p < 4; p++) begin
+    target = real'(SHARE_WEIGHT[p]) / 8.0;
+    $display("partition %0d weight %0d: share %0.4f, target %0.4f, p99 %0d alone %0d, queue busy %0.1f%%",
+             p, SHARE_WEIGHT[p], share[p], target, p99[p], alone[p], busy[p]);
+    $display("METRIC share_p%0d %0.4f", p, share[p]);
+    $display("METRIC share_p%0d_p99_alone %0d", p, alone[p]);
+    $display("METRIC share_p%0d_p99_loaded %0d", p, p99[p]);
+    if (busy[p] < SHARE_BUSY_MIN_PCT)
+      fail($sformatf("stimulus: partition %0d had a request queued in %0.1f%% of the window", p,
+                     busy[p]));
+    if (share[p] < target * (100 - SHARE_TOLERANCE_PCT) / 100.0 ||
+        share[p] > target * (100 + SHARE_TOLERANCE_PCT) / 100.0)
+      fail($sformatf("partition %0d share %0.4f of response beats, weight share %0.4f", p,
+                     share[p], target));
+    if (alone[p] < 0 || p99[p] < 0) fail($sformatf("partition %0d: no latencies measured", p));
+    else if (p99[p] > alone[p] + ISOLATION_SLACK)
+      fail($sformatf("partition %0d p99 hit latency %0d cycles beside the others, %0d alone", p,
+                     p99[p], alone[p]));
+  end
+endtask
+
+// R11: the same run with one partition missing at 9 usable ways, relocation on
+task test_r11_reloc_isolation();
+  logic [15:0] bitmaps[4];
+  bit hitters[4];
+  bit active[4];
+  bit miss[4];
+  int depth[4];
+  int cycles;
+  int fill;
+  longint alone[4];
+  longint p99[4];
+  real share[4];
+  real busy[4];
+  logic [31:0] conflicts[2];
+  logic [31:0] attempts[2];
+  logic [31:0] moved[2];
+  bitmaps = '{16'h0001, 16'h0002, 16'h0004, 16'hFFF8};
+  bring_up();
+  share_setup(bitmaps);
+  apb_write(REG_MODE, 32'h0000_0039);
+  model.usable_ways = 9;
+  if (!$value$plusargs("COUNT=%d", cycles)) cycles = 20000;
+  hitters = '{1, 1, 1, 0};
+  share_warm(hitters);
+  serial_mode = 0;
+
+  // The missing partition's regions filled first
+  fill = 3 * 13 * (ENTRIES / 16);
+  for (int i = 0; i < fill; i++) begin
+    send(mk(REF_READ, rand_addr(), share_dom(3)));
+    while (drv_q.size() > 16) @(posedge vif.clk);
+  end
+  wait_idle(800000);
+  share_alone(hitters, cycles / 4, alone);
+
+  apb_read(REG_CNT_CONFLICTS, conflicts[0]);
+  apb_read(REG_CNT_RELOC_ATTEMPT, attempts[0]);
+  apb_read(REG_CNT_RELOC_SUCCESS, moved[0]);
+  foreach (depth[p]) begin
+    active[p] = 1;
+    miss[p] = !hitters[p];
+    depth[p] = hitters[p] ? RSP_ROOM / 2 * SHARE_WEIGHT[p] / 8 + SHARE_QUEUED : 16;
+  end
+  share_run(active, miss, depth, cycles, share, p99, busy);
+  apb_read(REG_CNT_CONFLICTS, conflicts[1]);
+  apb_read(REG_CNT_RELOC_ATTEMPT, attempts[1]);
+  apb_read(REG_CNT_RELOC_SUCCESS, moved[1]);
+  $display("METRIC r11_conflicts %0d", conflicts[1] - conflicts[0]);
+  $display("METRIC r11_reloc_attempts %0d", attempts[1] - attempts[0]);
+  $display("METRIC r11_reloc_success %0d", moved[1] - moved[0]);
+  $display("METRIC r11_miss_share %0.4f", share[3]);
+  if (conflicts[1] == conflicts[0]) fail("stimulus: no conflict while partition 3 was missing");
+  for (int p = 0; p < 3; p++) begin
+    $display("partition %0d: p99 %0d cycles beside the missing partition, %0d alone, share %0.4f",
+             p, p99[p], alone[p], share[p]);
+    $display("METRIC r11_p%0d_p99_alone %0d", p, alone[p]);
+    $display("METRIC r11_p%0d_p99_loaded %0d", p, p99[p]);
+    if (alone[p] < 0 || p99[p] < 0) fail($sformatf("partition %0d: no latencies measured", p));
+    else if (p99[p] > alone[p] + ISOLATION_SLACK)
+      fail($sformatf("partition %0d p99 hit latency %0d cycles beside conflicting misses, %0d alone",
+                     p, p99[p], alone[p]));
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Victims within partitions whose bitmaps shrank at run time
+// -----------------------------------------------------------------------------
+
+// Bitmaps of partitions 0 to 2 (1, 5 and 10 regions) and the regions taken
+// from 1 and 2 before the draws are counted
+localparam logic [15:0] PART_STATS_START[3]  = '{16'h0001, 16'h003E, 16'hFFC0};
+localparam logic [15:0] PART_STATS_REMOVE[3] = '{16'h0000, 16'h0008, 16'h1080};
+
+task test_part_victim_stats();
+  int count;
+  int part;
+  int region;
+  int regions;
+  int span;
+  int group;
+  int rank;
+  int positions[3][$];
+  longint entry_counts[$];
+  longint region_counts[$];
+  logic [15:0] bitmap;
+  ref_dom_t dom;
+  bring_up();
+  for (int q = 0; q < 3; q++) set_regions(q, PART_STATS_START[q]);
+  set_domain_part(8'h11, 1);
+  set_domain_part(8'h22, 2);
+  serial_mode = 0;
+  if (!$value$plusargs("COUNT=%d", count)) count = 4096;
+
+  // Lines in every region, then regions taken away under them
+  for (int i = 0; i < ENTRIES / 2; i++) begin
+    send(mk((i % 3) ? REF_READ : REF_STASH, rand_addr(), (i % 2) ? 8'h11 : 8'h22, rand_line()));
+    while (drv_q.size() > 16) @(posedge vif.clk);
+  end
+  wait_idle(400000);
+  for (int q = 1; q < 3; q++) begin
+    apb_write(REG_PART_REGIONS + 16'(16 * q), {16'd0, PART_STATS_START[q] & ~PART_STATS_REMOVE[q]});
+    model.part_regions[q] = PART_STATS_START[q] & ~PART_STATS_REMOVE[q];
+  end
+  wait_walk_done();
+
+  // Reads and stashes of new lines
+  dbl_stats_pkg::clear_logs();
+  dbl_stats_pkg::logging = 1;
+  for (int i = 0; i < count; i++) begin
+    for (int k = 0; k < 2; k++) begin
+      dom = k ? 8'h22 : 8'h11;
+      if (i % 4 == 3) send(mk(REF_STASH, rand_addr(), dom, rand_line(), rand_be()));
+      else send(mk(REF_READ, rand_addr(), dom));
+    end
+    while (drv_q.size() > 16) @(posedge vif.clk);
+  end
+  wait_idle(800000);
+  dbl_stats_pkg::logging = 0;
+
+  foreach (dbl_stats_pkg::install_log[i]) begin
+    part = int'(model.domain_part[dbl_stats_pkg::install_log[i].dom]);
+    bitmap = model.part_regions[part];
+    region = region_of(dbl_stats_pkg::install_log[i].fptr);
+    if (part < 1 || part > 2 || !bitmap[region]) begin
+      fail($sformatf("install %0d of partition %0d into entry %0d, region %0d outside %04h", i,
+                     part, dbl_stats_pkg::install_log[i].fptr, region, bitmap));
+      continue;
+    end
+    rank = 0;
+    for (int r = 0; r < region; r++) if (bitmap[r]) rank++;
+    positions[part].push_back((rank << REF_OFFSET_W) +
+                              (dbl_stats_pkg::install_log[i].fptr & ((1 << REF_OFFSET_W) - 1)));
+  end
+
+  // Entries and regions of each partition in equal bins
+  for (int q = 1; q <= 2; q++) begin
+    regions = $countones(model.part_regions[q]);
+    span = regions << REF_OFFSET_W;
+    group = stats_group(positions[q].size(), span);
+    entry_counts.delete();
+    region_counts.delete();
+    for (int b = 0; b < span / group; b++) entry_counts.push_back(0);
+    for (int r = 0; r < regions; r++) region_counts.push_back(0);
+    foreach (positions[q][i]) begin
+      entry_counts[positions[q][i] / group]++;
+      region_counts[positions[q][i] >> REF_OFFSET_W]++;
+    end
+    stats_uniform($sformatf("partition %0d entries, %0d installs in %0d bins of %0d", q,
+                            positions[q].size(), span / group, group), entry_counts);
+    stats_uniform($sformatf("partition %0d regions, %0d installs in %0d regions", q,
+                            positions[q].size(), regions), region_counts);
+  end
+  stats_judge();
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 
 task automatic run_part_test(string name, output bit found);
   found = 1;
   case (name)
-    default: found = 0;
+    "walk_serial":                test_walk_serial();
+    "walk_reset":                 test_walk_reset();
+    "region_reassign_installing": test_region_reassign();
+    "stash_partition":            test_stash_partition();
+    "r6_min_raise":               test_r6_min_raise();
+    "domain_move":                test_domain_move();
+    "partition_shares":           test_partition_shares();
+    "r11_reloc_isolation":        test_r11_reloc_isolation();
+    "part_victim_stats":          test_part_victim_stats();
+    default:                      found = 0;
   endcase
 endtask
