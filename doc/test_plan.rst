@@ -96,6 +96,33 @@ victim_stats               Victims of partitions of 1, 3 and 8 regions lie    5.
                            chi-square over entries and regions
 index_model                Index function over 7 million addresses,           5.1
                            chi-square at 2,048 and 128 sets
+walk_serial                Regions removed one, two back to back and two in   8.4
+                           one write, dirty lines written back, walked lines
+                           read from memory, installs drawn from the new
+                           bitmap, adds of walked or owned regions refused,
+                           a partition left without regions served uncached
+walk_reset                 Region removed in the first cycle after reset,     8.4, 6
+                           from random RAMs and over dirty lines lost in the
+                           reset (finding R5), reset in the middle of a walk
+                           with an APB read in the first cycle after it
+region_reassign            Regions moved between two partitions under         8.4
+                           random traffic, every install in a region its
+                           partition owned, data and memory checked
+stash_partition            Stashes predicted with their victims, then a       3.4, 5.4
+                           stash flood of one partition leaves every line of
+                           the other hitting with no memory read
+r6_min_raise               Minimum raised while another partition holds       8.2
+                           every tracker, credits and trackers never above
+                           TRACKERS (finding R6)
+domain_move                Lines of a moved domain still hit, requests queued 8.1
+                           when the domain moves keep per-address order
+part_victim_stats          Victims of partitions of 4 and 8 regions, left     5.4
+                           after regions were walked, chi-square over
+                           entries and regions
+partition_shares           Four saturating partitions at 4:2:1:1, share of    8.1
+                           response beats and p99 hit latency
+r11_reloc_isolation        Hit p99 of three partitions beside one missing at  8, 5.7
+                           9 usable ways with relocation on (finding R11)
 =========================  =================================================  ==========
 
 The write-back buffer tests hold write responses in the memory model and
@@ -118,6 +145,22 @@ In ``wbb_random_dirty`` one line address in a hundred fails every write,
 requests to those lines may be answered MEM_ERR or OKAY with undefined data,
 and the lines are left out of the final memory compare.
 
+
+``partition_shares`` gives partitions 0 to 3 weights 4, 2, 1 and 1 and one
+closed-loop source of random read hits each. A source sends a new request as
+soon as one of its own is answered, and it keeps its part of the response room
+(``RSP_ROOM / 2`` reads shared by weight) plus four requests outstanding. The
+share of each partition is its count of responses in a window of 20,000
+cycles after 2,000 cycles of warm-up, and it must lie within 10% of its weight
+share (0.5, 0.25, 0.125 and 0.125). The p99 latency from admission grant to
+first response beat of the requests granted in the window may exceed the
+partition's p99 alone by at most 4 cycles. Alone, a source keeps the whole
+room and eight requests outstanding, so its queue is never empty either. A
+run in which any queue held no request in more than 10% of the window is a
+stimulus failure. ``r11_reloc_isolation`` runs the same sources with
+partition 3 sending read misses over its 13 filled regions at 9 usable ways
+and three relocation attempts, and it reports the conflicts and relocations
+of the window.
 
 3. Placement Statistics
 =======================
@@ -189,8 +232,6 @@ conflict_eviction              Conflict eviction within the partition, skipping
 conflict_rate                  Installs per conflict at 10 and 9 usable ways against
                                the buckets-and-balls model (``doc/design.rst``,
                                section 10)
-partition_shares               Four partitions at 4:2:1:1, shares and p99 latency
-region_reassign_installing     Region reassigned while its partition installs
 walker_hot_line                A hot line of the removed region keeps its tracker
                                busy, and the walk still starts (finding S5)
 refresh_threshold              Refresh started by the conflict threshold

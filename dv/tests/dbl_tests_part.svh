@@ -1145,7 +1145,7 @@ task automatic run_part_test(string name, output bit found);
   case (name)
     "walk_serial":                test_walk_serial();
     "walk_reset":                 test_walk_reset();
-    "region_reassign_installing": test_region_reassign();
+    "region_reassign":            test_region_reassign();
     "stash_partition":            test_stash_partition();
     "r6_min_raise":               test_r6_min_raise();
     "domain_move":                test_domain_move();
