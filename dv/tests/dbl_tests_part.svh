@@ -55,6 +55,21 @@ task part_weight(int part, int value, bit expect_err = 0);
   apb_write(REG_PART_WEIGHT + 16'(16 * part), 32'(value), expect_err);
 endtask
 
+// Polls STATUS until no region waits or is walked
+task wait_walk_done(longint timeout = 400000);
+  logic [31:0] status;
+  longint limit;
+  limit = vif.cycle + timeout;
+  apb_read(REG_STATUS, status);
+  while (status[STATUS_WALK_BUSY]) begin
+    if (vif.cycle > limit) begin
+      fail($sformatf("STATUS.WALK_BUSY still set after %0d cycles", timeout));
+      return;
+    end
+    apb_read(REG_STATUS, status);
+  end
+endtask
+
 task walk_busy(output bit busy);
   logic [31:0] status;
   apb_read(REG_STATUS, status);
