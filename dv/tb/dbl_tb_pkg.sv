@@ -693,25 +693,7 @@ package dbl_tb_pkg;
       model.tie_skew1 = tie_skew1;
     endtask
 
-    // Polls STATUS until no region waits or is walked
-    task wait_walk_done(longint timeout = 400000);
-      logic [31:0] status;
-      longint limit;
-      limit = vif.cycle + timeout;
-      apb_read(REG_STATUS, status);
-      while (status[4]) begin
-        if (vif.cycle > limit) begin
-          fail($sformatf("STATUS.WALK_BUSY still set after %0d cycles", timeout));
-          return;
-        end
-        apb_read(REG_STATUS, status);
-      end
-    endtask
-
-    // A region still waiting or being walked cannot be added, so a write that
-    // adds one waits for the walker first
     task set_regions(int part, logic [15:0] bitmap);
-      if ((bitmap & ~model.part_regions[part]) != 0) wait_walk_done();
       apb_write(REG_PART_REGIONS + 16'(16 * part), {16'd0, bitmap});
       model.part_regions[part] = bitmap;
     endtask
