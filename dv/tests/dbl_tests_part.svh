@@ -95,7 +95,7 @@ endtask
 task finish_walk(ref_pred p);
   ref_req probe;
   wait_walk_done();
-  wait_axi(p, 400000);
+  wait_axi(p, 100000);
   probe = mk(REF_CLEAN_INV, '0, '0);
   compare_axi(probe, p);
 endtask
@@ -546,6 +546,7 @@ task test_stash_partition();
   ref_dom_t keep_dom[$];
   line_t keep_data[$];
   ref_addr_t held[$];
+  bit shared[$];
   ref_addr_t a;
   ref_req r;
   ref_req reads[$];
@@ -602,6 +603,7 @@ task test_stash_partition();
     keep.push_back(entry_addr(k));
     keep_dom.push_back(entry_dom(k));
     keep_data.push_back(model.ent_data[k]);
+    shared.push_back(model.holds(8'd1, entry_addr(k)) || model.holds(8'd4, entry_addr(k)));
   end
   foreach (keep[i]) begin
     r = mk(REF_READ, keep[i], keep_dom[i]);
@@ -620,9 +622,10 @@ task test_stash_partition();
     while (drv_q.size() > 16) @(posedge vif.clk);
   end
   wait_idle(800000);
+  // A partition 0 copy of the same address may be written back, so those are left out
   foreach (mem.aw_log[i])
     foreach (keep[j])
-      if (mem.aw_log[i] == keep[j]) fail($sformatf("partition 1 line %011h written back by the flood", keep[j]));
+      if (mem.aw_log[i] == keep[j] && !shared[j]) fail($sformatf("partition 1 line %011h written back by the flood", keep[j]));
   serial_mode = 1;
   mem.clear_logs();
   foreach (keep[i]) begin
