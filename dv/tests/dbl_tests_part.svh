@@ -8,8 +8,8 @@
 // -----------------------------------------------------------------------------
 
 localparam logic [15:0] REG_PART_WEIGHT       = 16'h0104;
-localparam logic [15:0] REG_CNT_RELOC_ATTEMPT = 16'h0814;
-localparam logic [15:0] REG_CNT_RELOC_SUCCESS = 16'h0818;
+localparam logic [15:0] R11_CNT_ATTEMPTS      = 16'h0814;
+localparam logic [15:0] R11_CNT_SUCCESS       = 16'h0818;
 localparam int          STATUS_WALK_BUSY      = 4;
 
 // Weights of the four sharing partitions, in grants per round
@@ -1035,8 +1035,8 @@ task test_r11_reloc_isolation();
   share_alone(hitters, cycles / 4, alone);
 
   apb_read(REG_CNT_CONFLICTS, conflicts[0]);
-  apb_read(REG_CNT_RELOC_ATTEMPT, attempts[0]);
-  apb_read(REG_CNT_RELOC_SUCCESS, moved[0]);
+  apb_read(R11_CNT_ATTEMPTS, attempts[0]);
+  apb_read(R11_CNT_SUCCESS, moved[0]);
   foreach (depth[p]) begin
     active[p] = 1;
     miss[p] = !hitters[p];
@@ -1044,8 +1044,8 @@ task test_r11_reloc_isolation();
   end
   share_run(active, miss, depth, cycles, share, p99, busy);
   apb_read(REG_CNT_CONFLICTS, conflicts[1]);
-  apb_read(REG_CNT_RELOC_ATTEMPT, attempts[1]);
-  apb_read(REG_CNT_RELOC_SUCCESS, moved[1]);
+  apb_read(R11_CNT_ATTEMPTS, attempts[1]);
+  apb_read(R11_CNT_SUCCESS, moved[1]);
   $display("METRIC r11_conflicts %0d", conflicts[1] - conflicts[0]);
   $display("METRIC r11_reloc_attempts %0d", attempts[1] - attempts[0]);
   $display("METRIC r11_reloc_success %0d", moved[1] - moved[0]);
