@@ -114,8 +114,8 @@ stash_partition            Stashes predicted with their victims, then a       3.
 r6_min_raise               Minimum raised while another partition holds       8.2
                            every tracker, credits and trackers never above
                            TRACKERS (finding R6)
-domain_move                Lines of a moved domain still hit, requests queued 8.1
-                           when the domain moves keep per-address order
+domain_move                Lines of a moved domain still hit, and requests    8.1
+                           queued when it moves keep per-address order
 part_victim_stats          Victims of partitions of 4 and 8 regions, left     5.4
                            after regions were walked, chi-square over
                            entries and regions
