@@ -305,6 +305,22 @@ package dbl_ref_pkg;
       key_gen = kg;
     endfunction
 
+    // Key refresh: every valid entry cleaned and invalidated in entry order, then
+    // the committed keys made active. The caller counts refreshes.
+    function void refresh(ref_key_t k0, ref_key_t k1, ref_key_t kg, ref_pred p);
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (!ent_valid[e]) continue;
+        if (ent_dirty[e]) begin
+          cnt_writebacks++;
+          void'(mem_write(p, tag_addr[ent_skew[e]][ent_set[e]][ent_way[e]], ent_data[e], '1));
+        end
+        remove_entry(e);
+      end
+      set_keys(k0, k1, kg);
+      gen_count = 0;
+      cnt_conflicts = 0;
+    endfunction
+
     // -------------------------------------------------------------------------
     // Placement helpers
     // -------------------------------------------------------------------------
