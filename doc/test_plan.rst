@@ -96,6 +96,35 @@ victim_stats               Victims of partitions of 1, 3 and 8 regions lie    5.
                            chi-square over entries and regions
 index_model                Index function over 7 million addresses,           5.1
                            chi-square at 2,048 and 128 sets
+refresh_command            Refresh by command, every walk write-back          6.4
+                           predicted, a write-back error during the walk,
+                           old lines miss, placements and victims under the
+                           new keys from generator output 0
+refresh_threshold          Refresh when CNT_CONFLICTS reaches the threshold,  6.4, 5.7
+                           counter cleared at the swap, threshold zero
+refresh_key_request        Refresh waiting for a committed set, KEY_REQUEST,  6.4
+                           requests served meanwhile, second command ignored
+refresh_after_reset        Refresh commanded in the first cycle after reset,  6.4
+                           from random and from dirty RAM contents, no
+                           memory traffic (finding R5)
+refresh_traffic            Three refreshes under random traffic, requests     6.4
+                           accepted during the walk answered after it
+refresh_outstanding        Refresh with every tracker reading, merged         6.4, 9
+                           requests and a read error, dirty data in memory,
+                           no old line hits
+reset_mid_refresh          Reset in the walk and the drain of a refresh and   6.1
+                           in a region walk, access in the first cycle
+reg_reset_values           Reset value of every register and field, twice     7
+reg_access                 Read-only, write-only, RW1C, unmapped addresses,   7
+                           ignored address bits and data bits
+reg_illegal                Every PSLVERR case, nothing changed                7, 2.5
+reg_domain_conflicts       Per-domain conflict counters, at most four wait    7
+                           states
+reg_counters               Every counter against the scoreboard after a       7
+                           mixed serialized run
+reg_irq                    Set, mask, enable and clear of each cause          7.1
+reg_header                 ``sw/dbl_regs.h`` offsets and fields against the   7
+                           map
 =========================  =================================================  ==========
 
 The write-back buffer tests hold write responses in the memory model and
@@ -193,8 +222,6 @@ partition_shares               Four partitions at 4:2:1:1, shares and p99 latenc
 region_reassign_installing     Region reassigned while its partition installs
 walker_hot_line                A hot line of the removed region keeps its tracker
                                busy, and the walk still starts (finding S5)
-refresh_threshold              Refresh started by the conflict threshold
-refresh_outstanding            Refresh with 32 misses outstanding
 =============================  =================================================
 
 The walker rule that finding S5 needs is fixed now: when a region leaves a
