@@ -590,6 +590,7 @@ endtask
 // reaches memory before the refresh has run under a committed set
 task rf_refresh_from_reset(bit remove_region);
   logic [31:0] status;
+  bit held;
   bit err;
   int waits;
   longint deadline;
@@ -601,9 +602,11 @@ task rf_refresh_from_reset(bit remove_region);
   mem.clear_logs();
   deadline = reset_release_cycle + RF_CLEAR_CYCLES + 8;
   status = '0;
+  held = 1;
   while (!status[RF_CLEAR_DONE]) begin
     apb_read(REG_STATUS, status);
-    if (!status[RF_REFRESH_BUSY]) fail("REFRESH_BUSY not set while the request is held");
+    if (!status[RF_REFRESH_BUSY] && held) fail("REFRESH_BUSY not set while the request is held");
+    held = status[RF_REFRESH_BUSY];
     if (vif.cycle > deadline) begin
       fail("RAM clear not done in time");
       break;
@@ -693,6 +696,7 @@ task test_refresh_traffic();
   bring_up();
   rf_clear_counts();
   setup_partitions();
+  rf_wait_walk();
   serial_mode = 0;
   randomize_memory();
   rsp_ready_pct = $urandom_range(100, 60);
@@ -736,7 +740,6 @@ task test_refresh_outstanding();
   ref_addr_t old_lines[$];
   ref_dom_t old_doms[$];
   ref_req r;
-  ref_req held[$];
   longint limit;
   int outstanding;
   int accepted;
