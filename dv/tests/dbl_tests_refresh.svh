@@ -412,7 +412,7 @@ task test_refresh_command();
   rf_commit_keys();
   rf_refresh_serial();
   if (model.gen_count != 0) fail("model generator not restarted");
-  for (int i = 0; i < 24; i++) pool.push_back(rand_addr());
+  for (int i = 0; i < ((ENTRIES < 64) ? 24 : 3 * ENTRIES / 16); i++) pool.push_back(rand_addr());
   rf_mixed_serial(doms, (ENTRIES < 64) ? 300 : 400, pool);
   $display("after the refresh: installs %0d evictions %0d write-backs %0d", model.cnt_installs,
            model.cnt_evictions, model.cnt_writebacks);
