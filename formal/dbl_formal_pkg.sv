@@ -39,6 +39,9 @@ package dbl_formal_pkg;
   // Register script
   // ---------------------------------------------------------------------------
 
-  localparam logic [APB_ADDR_W-1:0] APB_KEY_COMMIT = 16'h0058;
+  localparam logic [APB_ADDR_W-1:0] APB_KEY_COMMIT    = 16'h0058;
+  localparam logic [APB_ADDR_W-1:0] APB_PART_REGIONS0 = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] APB_PART_REGIONS1 = 16'h0110;
+  localparam logic [APB_ADDR_W-1:0] APB_DOMAIN_PART1  = 16'h0404;
 
 endpackage

@@ -7,16 +7,19 @@ module dbl_formal_top
   import dbl_pkg::*;
   import dbl_formal_pkg::*;
 #(
-  parameter bit          PROMPT         = 1'b0,
+  parameter int unsigned MEM_LATENCY    = 0,
   parameter int unsigned BOUND          = 40,
+  parameter bit          PARTS          = 1'b0,
   parameter bit          INDUCT         = 1'b0,
-  parameter bit          BIJECTION_ONLY = 1'b0
+  parameter bit          BIJECTION_ONLY = 1'b0,
+  parameter bit          PARTITION_ONLY = 1'b0
 ) (
   input  logic                                i_clk,
 
   // Constants for the whole trace
   input  logic [INDEX_WORDS-1:0][INDEX_WORD_W-1:0] i_index_table,
   input  id_t                                 i_watch_id,
+  input  bitmap_t                             i_part1_regions,
 
   // Upstream requests
   input  logic                                i_req_valid,
@@ -46,12 +49,14 @@ module dbl_formal_top
   logic                                       rst_n;
   logic [INDEX_WORDS-1:0][INDEX_WORD_W-1:0]   table_r;
   id_t                                        watch_id_r;
+  bitmap_t                                    part1_regions_r;
   logic [INDEX_WORDS-1:0][INDEX_WORD_W-1:0]   index_table;
 
   always_ff @(posedge i_clk) begin
-    started_r  <= 1'b1;
-    table_r    <= i_index_table;
-    watch_id_r <= i_watch_id;
+    started_r       <= 1'b1;
+    table_r         <= i_index_table;
+    watch_id_r      <= i_watch_id;
+    part1_regions_r <= i_part1_regions;
   end
 
   assign rst_n       = started_r;
@@ -61,6 +66,7 @@ module dbl_formal_top
     if (started_r) begin
       assume (i_index_table == table_r);
       assume (i_watch_id == watch_id_r);
+      assume (i_part1_regions == part1_regions_r);
     end
   end
 
@@ -107,6 +113,8 @@ module dbl_formal_top
 
   logic                      apb_psel;
   logic                      apb_penable;
+  logic [APB_ADDR_W-1:0]     apb_addr;
+  logic [APB_DATA_W-1:0]     apb_wdata;
   logic [APB_DATA_W-1:0]     apb_prdata;
   logic                      apb_pready;
   logic                      apb_pslverr;
@@ -114,7 +122,7 @@ module dbl_formal_top
 
   // Requests take their ID from a count, so every ID in a trace is unique.
   assign req_done  = i_req_valid && req_ready && i_req_last;
-  assign rsp_ready = PROMPT ? 1'b1 : i_rsp_ready;
+  assign rsp_ready = (MEM_LATENCY != 0) ? 1'b1 : i_rsp_ready;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) req_id_r <= '0;
@@ -171,8 +179,8 @@ module dbl_formal_top
     .i_apb_psel    (apb_psel),
     .i_apb_penable (apb_penable),
     .i_apb_pwrite  (1'b1),
-    .i_apb_paddr   (APB_KEY_COMMIT),
-    .i_apb_pwdata  (APB_DATA_W'(1)),
+    .i_apb_paddr   (apb_addr),
+    .i_apb_pwdata  (apb_wdata),
     .i_apb_pstrb   ('1),
     .i_apb_pprot   ('0),
     .o_apb_prdata  (apb_prdata),
@@ -185,36 +193,63 @@ module dbl_formal_top
   // Register script
   // ---------------------------------------------------------------------------
 
-  // One write to the key commit register makes the first key set active.
-  typedef enum logic [1:0] {
-    APB_SETUP  = 2'd0,
-    APB_ACCESS = 2'd1,
-    APB_IDLE   = 2'd2
-  } apb_state_e;
+  // The key commit makes the first key set active. With PARTS set,
+  // partition 1 then takes a free set of regions from partition 0, and
+  // domain 1 moves to it.
+  localparam int unsigned APB_WRITES = PARTS ? 4 : 1;
+  localparam int unsigned APB_STEP_W = 3;
 
-  apb_state_e apb_state_r;
+  logic [APB_STEP_W-1:0]  apb_step_r;
+  logic                   apb_access_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      apb_state_r <= APB_SETUP;
-    end else begin
-      case (apb_state_r)
-        APB_SETUP:  apb_state_r <= APB_ACCESS;
-        APB_ACCESS: if (apb_pready) apb_state_r <= APB_IDLE;
-        default:    apb_state_r <= APB_IDLE;
-      endcase
+      apb_step_r   <= '0;
+      apb_access_r <= 1'b0;
+    end else if (apb_psel) begin
+      if (!apb_access_r) begin
+        apb_access_r <= 1'b1;
+      end else if (apb_pready) begin
+        apb_access_r <= 1'b0;
+        apb_step_r   <= apb_step_r + 1'b1;
+      end
     end
   end
 
-  assign apb_psel    = rst_n && (apb_state_r != APB_IDLE);
-  assign apb_penable = apb_state_r == APB_ACCESS;
+  always_comb begin
+    case (apb_step_r)
+      APB_STEP_W'(0): begin
+        apb_addr  = APB_KEY_COMMIT;
+        apb_wdata = APB_DATA_W'(1);
+      end
+      APB_STEP_W'(1): begin
+        apb_addr  = APB_PART_REGIONS0;
+        apb_wdata = APB_DATA_W'(~part1_regions_r);
+      end
+      APB_STEP_W'(2): begin
+        apb_addr  = APB_PART_REGIONS1;
+        apb_wdata = APB_DATA_W'(part1_regions_r);
+      end
+      default: begin
+        apb_addr  = APB_DOMAIN_PART1;
+        apb_wdata = APB_DATA_W'(1);
+      end
+    endcase
+  end
+
+  assign apb_psel    = rst_n && (32'(apb_step_r) < APB_WRITES);
+  assign apb_penable = apb_access_r;
 
   // ---------------------------------------------------------------------------
   // Memory model
   // ---------------------------------------------------------------------------
 
   // Bursts are answered in the order of their addresses, which AXI allows,
-  // with zero data and any response code.
+  // with zero data and any response code. With MEM_LATENCY set, every ready
+  // and valid below is raised at the latest MEM_LATENCY cycles after it can
+  // be, and a raised valid holds until it is taken.
+  localparam int unsigned LAT_W = 4;
+
   logic [AXI_ID_W-1:0]    rd_id_q    [MEM_DEPTH];
   logic [MEM_PTR_W-1:0]   rd_head_r;
   logic [MEM_PTR_W-1:0]   rd_tail_r;
@@ -232,8 +267,61 @@ module dbl_formal_top
   logic                   wr_pop;
   logic                   wdone_push;
 
-  assign arready = (PROMPT || i_arready) && (rd_count_r != MEM_COUNT_W'(MEM_DEPTH));
-  assign rvalid  = (PROMPT || i_rvalid) && (rd_count_r != '0);
+  logic                   ar_room;
+  logic                   r_data;
+  logic                   aw_room;
+  logic                   w_room;
+  logic                   b_data;
+
+  assign ar_room = rd_count_r != MEM_COUNT_W'(MEM_DEPTH);
+  assign r_data  = rd_count_r != '0;
+  assign aw_room = wr_count_r != MEM_COUNT_W'(MEM_DEPTH);
+  assign w_room  = wdone_count_r != MEM_COUNT_W'(MEM_DEPTH);
+  assign b_data  = (wr_count_r != '0) && (wdone_count_r != '0);
+
+  // Latency bound
+  logic [LAT_W-1:0] ar_wait_r;
+  logic [LAT_W-1:0] r_wait_r;
+  logic [LAT_W-1:0] aw_wait_r;
+  logic [LAT_W-1:0] w_wait_r;
+  logic [LAT_W-1:0] b_wait_r;
+  logic             r_hold_r;
+  logic             b_hold_r;
+  logic             ar_due;
+  logic             r_due;
+  logic             aw_due;
+  logic             w_due;
+  logic             b_due;
+
+  assign ar_due = (MEM_LATENCY != 0) && (32'(ar_wait_r) + 1 >= MEM_LATENCY);
+  assign r_due  = (MEM_LATENCY != 0) && (32'(r_wait_r) + 1 >= MEM_LATENCY);
+  assign aw_due = (MEM_LATENCY != 0) && (32'(aw_wait_r) + 1 >= MEM_LATENCY);
+  assign w_due  = (MEM_LATENCY != 0) && (32'(w_wait_r) + 1 >= MEM_LATENCY);
+  assign b_due  = (MEM_LATENCY != 0) && (32'(b_wait_r) + 1 >= MEM_LATENCY);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      ar_wait_r <= '0;
+      r_wait_r  <= '0;
+      aw_wait_r <= '0;
+      w_wait_r  <= '0;
+      b_wait_r  <= '0;
+      r_hold_r  <= 1'b0;
+      b_hold_r  <= 1'b0;
+    end else begin
+      ar_wait_r <= (arvalid && ar_room && !arready) ? ar_wait_r + 1'b1 : '0;
+      r_wait_r  <= (r_data && !rvalid) ? r_wait_r + 1'b1 : '0;
+      aw_wait_r <= (awvalid && aw_room && !awready) ? aw_wait_r + 1'b1 : '0;
+      w_wait_r  <= (wvalid && w_room && !wready) ? w_wait_r + 1'b1 : '0;
+      b_wait_r  <= (b_data && !bvalid) ? b_wait_r + 1'b1 : '0;
+      r_hold_r  <= rvalid && !rready;
+      b_hold_r  <= bvalid && !bready;
+    end
+  end
+
+  // Read channel
+  assign arready = (i_arready || ar_due) && ar_room;
+  assign rvalid  = (i_rvalid || r_due || r_hold_r) && r_data;
   assign rid     = rd_id_q[rd_head_r];
   assign rlast   = rd_beat_r;
   assign rd_push = arvalid && arready;
@@ -257,9 +345,10 @@ module dbl_formal_top
     if (rd_push) rd_id_q[rd_tail_r] <= arid;
   end
 
-  assign awready    = (PROMPT || i_awready) && (wr_count_r != MEM_COUNT_W'(MEM_DEPTH));
-  assign wready     = (PROMPT || i_wready) && (wdone_count_r != MEM_COUNT_W'(MEM_DEPTH));
-  assign bvalid     = (PROMPT || i_bvalid) && (wr_count_r != '0) && (wdone_count_r != '0);
+  // Write channels
+  assign awready    = (i_awready || aw_due) && aw_room;
+  assign wready     = (i_wready || w_due) && w_room;
+  assign bvalid     = (i_bvalid || b_due || b_hold_r) && b_data;
   assign bid        = wr_id_q[wr_head_r];
   assign wr_push    = awvalid && awready;
   assign wr_pop     = bvalid && bready;
@@ -413,10 +502,13 @@ module dbl_formal_top
   // ---------------------------------------------------------------------------
 
   logic    draw_checked;
+  logic    install_checked;
   bitmap_t draw_bitmap;
   logic    draw_ok;
 
-  assign draw_checked = u_dut.draw_take && !u_dut.u_tag.d_empty_r;
+  // Every install evicts its drawn entry when that entry holds a line
+  assign draw_checked    = u_dut.draw_take && !u_dut.u_tag.d_empty_r;
+  assign install_checked = u_dut.u_tag.fire && u_dut.u_tag.install;
   assign draw_bitmap  = u_dut.part_bitmap[u_dut.u_tag.d_req_r.part];
   assign draw_ok      = draw_bitmap[u_dut.u_tag.d_cand_fptr_r[FPTR_W-1-:REGION_W]];
 
@@ -1132,25 +1224,113 @@ module dbl_formal_top
   end
 
   // ---------------------------------------------------------------------------
+  // Partition invariants
+  // ---------------------------------------------------------------------------
+
+  // The draw unit's own checks are restated, because SYNTHESIS removes them.
+  // The draw port shows the partition of the stage it serves, and a held
+  // candidate lies in the registered bitmap of the decision's partition.
+  if (PARTITION_ONLY) begin : g_part_induct
+    localparam int unsigned GEN_DEPTH = 4;
+    localparam int unsigned COUNT_W   = $clog2(REGIONS + 1);
+
+    logic fill_ok;
+    logic rank_ok;
+    logic count_ok;
+    logic port_ok;
+    logic cand_ok;
+    logic head_ok;
+    logic next_ok;
+    part_t port_part;
+
+    assign fill_ok = 32'(u_dut.u_repl.u_draw.gen_fill_r) <= GEN_DEPTH;
+
+    always_comb begin
+      rank_ok = 1'b1;
+      for (int i = 0; i < GEN_DEPTH; i++) begin
+        for (int n = 1; n <= REGIONS; n++) begin
+          if ((i < 32'(u_dut.u_repl.u_draw.gen_fill_r)) &&
+              (32'(u_dut.u_repl.u_draw.gen_rank_r[i][n%REGIONS]) >= n)) rank_ok = 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      count_ok = 1'b1;
+      for (int p = 0; p < PARTITIONS; p++) begin
+        logic [COUNT_W-1:0] count;
+        count = '0;
+        for (int i = 0; i < REGIONS; i++) begin
+          count_ok &= u_dut.u_repl.u_draw.below_r[p][i] == REGION_W'(count);
+          count = count + COUNT_W'(u_dut.u_repl.u_draw.bitmap_r[p][i]);
+        end
+        count_ok &= u_dut.u_repl.u_draw.count_r[p] == count;
+      end
+    end
+
+    assign port_part = (u_dut.u_tag.d_refill_r || !u_dut.u_tag.c_valid_r) ?
+        u_dut.u_tag.d_req_r.part : u_dut.u_tag.c_req_r.part;
+    assign port_ok   = u_dut.u_tag.draw_part_r == port_part;
+    assign cand_ok   = !(u_dut.u_tag.d_valid_r && u_dut.u_tag.d_cand_valid_r) ||
+        (u_dut.u_tag.d_known_r &&
+         (u_dut.u_tag.d_empty_r == (u_dut.u_repl.u_draw.bitmap_r[u_dut.u_tag.d_req_r.part] == '0)) &&
+         (u_dut.u_tag.d_empty_r || u_dut.u_repl.u_draw.bitmap_r[u_dut.u_tag.d_req_r.part]
+          [u_dut.u_tag.d_cand_fptr_r[FPTR_W-1-:REGION_W]]));
+    assign head_ok   = !(u_dut.u_repl.u_draw.o_draw_valid && !u_dut.u_repl.u_draw.o_draw_empty) ||
+        u_dut.part_bitmap[u_dut.u_tag.draw_part_r][u_dut.u_repl.u_draw.o_draw_fptr[FPTR_W-1-:REGION_W]];
+    assign next_ok   = !(u_dut.u_repl.u_draw.o_draw_next_valid && !u_dut.u_repl.u_draw.o_draw_empty) ||
+        u_dut.part_bitmap[u_dut.u_tag.draw_part_r]
+        [u_dut.u_repl.u_draw.o_draw_next_fptr[FPTR_W-1-:REGION_W]];
+
+    a_inv_gen_fill :
+    assert property (@(posedge i_clk) !started_r || fill_ok);
+
+    a_inv_rank_range :
+    assert property (@(posedge i_clk) !started_r || rank_ok);
+
+    a_inv_region_counts :
+    assert property (@(posedge i_clk) !started_r || count_ok);
+
+    a_inv_draw_port :
+    assert property (@(posedge i_clk) !started_r || port_ok);
+
+    a_inv_candidate :
+    assert property (@(posedge i_clk) !started_r || cand_ok);
+
+    a_inv_draw_head :
+    assert property (@(posedge i_clk) !started_r || head_ok);
+
+    a_inv_draw_next :
+    assert property (@(posedge i_clk) !started_r || next_ok);
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  a_tag_to_meta :
-  assert property (@(posedge i_clk) !stores_live || tag_to_meta_ok);
+  if (!PARTITION_ONLY) begin : g_bijection
+    a_tag_to_meta :
+    assert property (@(posedge i_clk) !stores_live || tag_to_meta_ok);
 
-  a_meta_to_tag :
-  assert property (@(posedge i_clk) !stores_live || meta_to_tag_ok);
+    a_meta_to_tag :
+    assert property (@(posedge i_clk) !stores_live || meta_to_tag_ok);
+  end
 
   // The induction of the bijection alone leaves out the other properties
-  if (!BIJECTION_ONLY) begin : g_pairs
+  if (!BIJECTION_ONLY && !PARTITION_ONLY) begin : g_pairs
     a_one_tag :
     assert property (@(posedge i_clk) !stores_live || unique_ok);
 
     a_hit_domain :
     assert property (@(posedge i_clk) !(stores_live && hit_fire) || hit_ok);
+  end
 
+  if (!BIJECTION_ONLY) begin : g_regions
     a_draw_region :
     assert property (@(posedge i_clk) !(started_r && draw_checked) || draw_ok);
+
+    a_install_region :
+    assert property (@(posedge i_clk) !(started_r && install_checked) || draw_ok);
   end
 
   // Reach of the bounded runs
@@ -1159,6 +1339,9 @@ module dbl_formal_top
 
   c_evict :
   cover property (@(posedge i_clk) stores_live && u_dut.u_repl.exec_evict);
+
+  c_writeback :
+  cover property (@(posedge i_clk) started_r && awvalid && awready);
 
   c_release :
   cover property (@(posedge i_clk) stores_live && u_dut.rel_done);
@@ -1169,7 +1352,20 @@ module dbl_formal_top
   c_install :
   cover property (@(posedge i_clk) stores_live && u_dut.maint_retire);
 
-  if (PROMPT) begin : g_bound
+  c_part1_install :
+  cover property (@(posedge i_clk) started_r && install_checked && (u_dut.u_tag.d_req_r.part == part_t'(1)));
+
+  c_replay_hit :
+  cover property (@(posedge i_clk) stores_live && hit_fire && u_dut.u_tag.d_req_r.replay);
+
+  c_replay_primary :
+  cover property (@(posedge i_clk) stores_live && u_dut.u_tag.dec_valid_nxt &&
+      (u_dut.u_tag.dec_nxt.kind == DEC_REPLAY_PRIMARY));
+
+  c_give_up :
+  cover property (@(posedge i_clk) stores_live && u_dut.u_tag.fire && u_dut.u_tag.give_up);
+
+  if (MEM_LATENCY != 0) begin : g_bound
     a_answer_bound :
     assert property (@(posedge i_clk) !(started_r && watch_r) || (32'(watch_age_r) < BOUND));
   end
