@@ -38,6 +38,7 @@ module dbl_props
   // Victim draw
   input  logic                            i_draw_take,
   input  logic                            i_draw_empty,
+  input  logic                            i_install,
   input  part_t                           i_draw_part,
   input  fptr_t                           i_draw_fptr,
   input  bitmap_t [PARTITIONS-1:0]        i_part_bitmap,
@@ -46,9 +47,11 @@ module dbl_props
   input  logic                            i_req_valid,
   input  logic                            i_req_ready,
   input  logic                            i_req_last,
+  input  id_t                             i_req_id,
   input  logic                            i_rsp_valid,
   input  logic                            i_rsp_ready,
-  input  logic                            i_rsp_last
+  input  logic                            i_rsp_last,
+  input  id_t                             i_rsp_id
 );
 
   localparam int unsigned LOCS      = SKEWS * SETS * WAYS;
@@ -224,6 +227,38 @@ module dbl_props
     end
   end
 
+  // Per ID, the age counts from the oldest open request of that ID or from
+  // its last answer, in cycles in which the response channel could move.
+  localparam int unsigned IDS = 2 ** ID_W;
+
+  logic [IDS-1:0][15:0] id_open_r;
+  logic [IDS-1:0][31:0] id_age_r;
+  logic                 id_age_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      id_open_r <= '0;
+      id_age_r  <= '0;
+    end else begin
+      for (int i = 0; i < IDS; i++) begin
+        logic opened;
+        logic closed;
+        opened = req_done && (i_req_id == id_t'(i));
+        closed = rsp_done && (i_rsp_id == id_t'(i));
+        id_open_r[i] <= id_open_r[i] + 16'(opened) - 16'(closed);
+        if (closed || (id_open_r[i] == '0)) id_age_r[i] <= '0;
+        else if (i_rsp_ready || !i_rsp_valid) id_age_r[i] <= id_age_r[i] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    id_age_ok = 1'b1;
+    for (int i = 0; i < IDS; i++) begin
+      id_age_ok &= (id_open_r[i] == '0) || (id_age_r[i] < RESPONSE_BOUND);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -261,6 +296,15 @@ module dbl_props
       draw_bitmap[i_draw_fptr[FPTR_W-1-:REGION_W]])
   else $error("dbl_props: victim outside the partition's regions");
 
+  a_install_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fire && i_install |->
+      draw_bitmap[i_draw_fptr[FPTR_W-1-:REGION_W]])
+  else $error("dbl_props: install evicts outside the partition's regions");
+
+  a_answer_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) id_age_ok)
+  else $error("dbl_props: an open request ID had no answer for %0d cycles", RESPONSE_BOUND);
+
   a_answer_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r != '0 |->
       wait_r < RESPONSE_BOUND)
@@ -290,13 +334,16 @@ bind dbl_top dbl_props u_props (
   .i_dcmd            (u_tag.dcmd_nxt),
   .i_draw_take       (draw_take),
   .i_draw_empty      (u_tag.d_empty_r),
+  .i_install         (u_tag.install),
   .i_draw_part       (u_tag.d_req_r.part),
   .i_draw_fptr       (u_tag.d_cand_fptr_r),
   .i_part_bitmap     (part_bitmap),
   .i_req_valid       (i_req_valid),
   .i_req_ready       (o_req_ready),
   .i_req_last        (i_req_last),
+  .i_req_id          (i_req_id),
   .i_rsp_valid       (o_rsp_valid),
   .i_rsp_ready       (i_rsp_ready),
-  .i_rsp_last        (o_rsp_last)
+  .i_rsp_last        (o_rsp_last),
+  .i_rsp_id          (o_rsp_id)
 );
