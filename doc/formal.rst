@@ -29,15 +29,18 @@ The slice harness drives the ports as given in the table below.
 Port group          Drive
 ==================  ==========================================================================
 Reset               Low in the first cycle only, from a register with an initial value of 0.
-APB                 One write of 1 to ``0x058`` (key commit) right after reset, then idle. The reset configuration stays: every domain in partition 0, whose bitmap holds all 16 regions.
+APB                 One write of 1 to ``0x058`` (key commit) right after reset, then idle. Without ``PARTS`` the reset configuration stays: every domain in partition 0, whose bitmap holds all 16 regions. With ``PARTS`` three more writes follow (table of section 1.5).
 Requests            Free valid, opcode, byte enables and last. Address bits 1:0 and domain bit 0 are free, all other bits are 0. The ID is a count of finished requests, so IDs are unique. Write data is 0.
-Responses           ``i_rsp_ready`` free, or 1 in the bound run.
+Responses           ``i_rsp_ready`` free, or 1 when ``MEM_LATENCY`` is set.
 AXI read            In-order model of depth 4. ``i_axi_arready`` and ``i_axi_rvalid`` free while there is room or data, ``RRESP`` free, ``RDATA`` 0, ``RLAST`` on the second beat.
 AXI write           In-order model of depth 4. ``AWREADY``, ``WREADY`` free. ``BVALID`` free once a burst has both its address and its last data beat, ``BRESP`` free.
 ==================  ==========================================================================
 
-In the bound run every memory ready and valid above is 1 whenever the model
-has room or data, so memory answers at once.
+When ``MEM_LATENCY`` is M (1 or more), every memory ready and valid above
+is raised no later than M cycles after the model has room or data for it, and
+a raised ``RVALID`` or ``BVALID`` holds until it is taken. With M = 1 memory
+answers at once. With ``MEM_LATENCY`` = 0 they stay free, and a raised valid
+may drop before it is taken.
 
 1.2 Replaced modules
 --------------------
@@ -95,6 +98,40 @@ the registered region counts and the counts of set bits below each region
 agree with the registered bitmaps (``a_region_counts``). The unit asserts the
 first two itself, but only in simulation.
 
+1.5 Slice harness parameters
+----------------------------
+
+The slice harness takes the parameters of the table below.
+
+==================  =======  ====================================================================
+Parameter           Default  Effect
+==================  =======  ====================================================================
+``MEM_LATENCY``     0        Memory answer bound M in cycles, 0 for free memory. Adds ``a_answer_bound`` when set.
+``BOUND``           40       Response bound of ``a_answer_bound`` in cycles.
+``PARTS``           0        Register script with two partitions.
+``INDUCT``          0        Adds the induction invariants of section 3.3.
+``BIJECTION_ONLY``  0        Asserts property 1 only (with the invariants).
+``PARTITION_ONLY``  0        Asserts property 4 only, with the invariants of section 3.4.
+==================  =======  ====================================================================
+
+With ``PARTS`` set the script writes the registers of the table below, one
+write every two cycles, right after the key commit. The bitmap B is a free
+constant of the trace (``i_part1_regions``), so the solver picks every split
+of the 16 regions, including an empty partition.
+
+=====  ===========================  ==========
+Order  Register                     Value
+=====  ===========================  ==========
+1      ``KEY_COMMIT`` (0x058)       1
+2      ``PART_REGIONS[0]`` (0x100)  not B
+3      ``PART_REGIONS[1]`` (0x110)  B
+4      ``DOMAIN_PART[1]`` (0x404)   1
+=====  ===========================  ==========
+
+Domain 0 stays in partition 0 and domain 1 moves to partition 1. A write
+that would overlap another partition's bitmap is refused with ``PSLVERR``,
+which the script ignores.
+
 2. Properties
 =============
 
@@ -110,18 +147,32 @@ No.  Assertion                 Expression
 3    ``a_hit_domain``          When the decision fires a read, write or Clean-Invalidate hit, the tag at ``hit_loc`` is valid, holds the request's domain and address and names ``hit_fptr``, and the metadata of ``hit_fptr`` is valid and points at ``hit_loc``.
 4    ``a_draw_region``         When the partition's bitmap is not empty, the region of the queue head (``o_draw_fptr``) is set in the bitmap of ``i_draw_part``. The draw harness checks every cycle with ``o_draw_valid``, the slice harness the registered candidate in every cycle with ``o_draw_take``.
 4    ``a_draw_next_region``    As ``a_draw_region`` for ``o_draw_next_fptr`` in every cycle with ``o_draw_next_valid`` (draw harness only).
-5    ``a_answer_bound``        The request whose ID equals a free constant is answered (last response beat taken) fewer than ``BOUND`` cycles after its last request beat is taken.
+4    ``a_install_region``      When the decision fires an install, the region of the entry it evicts (``d_cand_fptr_r``) is set in the current bitmap of the request's partition (slice harness only).
+5    ``a_answer_bound``        The request whose ID equals a free constant is answered (last response beat taken) fewer than ``BOUND`` cycles after its last request beat is taken, with memory answering within ``MEM_LATENCY`` cycles and the response port always ready.
 ===  ========================  =============================================================================
 
 Properties 1 to 3 are checked once both RAM clears are done. In the slice
-harness property 4 only sees the reset bitmap.
+harness property 4 sees two partitions only with ``PARTS`` set, and
+otherwise the reset bitmap, which holds every region.
 
-The slice harness also carries five cover statements, which measure how far
-a bounded run gets: a hit fires (``c_hit``), an install evicts a valid entry
-(``c_evict``), a release completes (``c_release``), an install or
-invalidation retires (``c_install``) and a response ends (``c_answer``). The
-draw harness covers a take of the head (``c_draw_take``) and a take with a
-valid second word (``c_draw_next``).
+The slice harness also carries the cover statements of the table below,
+which measure how far a run gets. The draw harness covers a take of the head
+(``c_draw_take``) and a take with a valid second word (``c_draw_next``).
+
+======================  ======================================================================
+Cover                   Event
+======================  ======================================================================
+``c_answer``            A response ends.
+``c_install``           An install or invalidation retires.
+``c_part1_install``     An install of partition 1 fires (``PARTS`` only).
+``c_hit``               A hit fires.
+``c_evict``             An install evicts a valid entry.
+``c_writeback``         A write-back address is taken on AW.
+``c_release``           A release completes.
+``c_replay_hit``        A replayed waiter hits.
+``c_replay_primary``    A replayed waiter misses and becomes the primary of its tracker (the R3 path).
+``c_give_up``           A miss is served uncached after four locked draws (the R7 path).
+======================  ======================================================================
 
 3. Results
 ==========
@@ -161,19 +212,30 @@ was not repeated.
 3.2 Reach of the bounded runs
 -----------------------------
 
-The reach of the slice runs was measured on the RTL before the two-stage tag
-decision, with the ``reach`` task (cover mode) and the ``deep`` task (BMC) of
-``formal/dbl_formal.sby``. Both were stopped by hand after about 30 minutes
-and are not part of ``make formal``. On that RTL ``c_answer`` was first
-reached at step 16, ``c_install`` at step 17 and ``c_hit`` at step 25, and
-``c_evict`` and ``c_release`` were not reached through step 24. ``deep``
-checked every assertion through step 22. Neither run was repeated on the
-current RTL, whose tag stage has one more pipeline stage, so the first hit is
-not expected earlier.
+The reach of the slice harness was measured with the ``reach`` task (cover
+mode, depth 36) and the ``deep`` task (BMC, depth 30) of
+``formal/dbl_formal.sby``. Neither is part of ``make formal``. The runs
+below were made on the current RTL with a time limit of 30 minutes each, two
+at a time, on the shared machine under a load of 40 to 50, so each solver
+process had a small share of one thread.
 
-The depth-20 runs of ``make formal`` therefore cover reset, the RAM clears,
-the key commit and the first installs at most. They reach no hit, no
-eviction of a valid entry and no release. Property 3 is not exercised by them.
+=====================================  ==========================================================
+Run                                    Result
+=====================================  ==========================================================
+``reach``, partition script always on  ``c_part1_install`` at step 16 (125 s). Nothing else was reached at step 16, and step 17 did not finish before the limit.
+``deep``, partition script always on   No counterexample through step 14 (depth 15, 142 s). The check of step 15 did not finish before the limit.
+``reach``, reset configuration         ``c_answer`` at step 17 (25 s). Stopped by hand during step 17.
+=====================================  ==========================================================
+
+The partition script was made optional (``PARTS``) after these runs, because
+it adds three free register writes to every run. The first hit, eviction and
+write-back were not reached in any run of this round, so their depths are not
+known. The earlier measurement on the RTL before the two-stage tag decision
+reached ``c_hit`` at step 25, and the current tag stage has one more
+pipeline stage. A run that reaches ``c_hit``, ``c_evict`` and ``c_writeback``
+needs a depth of about 30 or more and was not possible on the loaded machine.
+The depth-20 runs of ``make formal`` therefore reach no hit, no eviction of a
+valid entry and no write-back, so property 3 is not exercised by them.
 
 3.3 Induction of the slice invariants
 -------------------------------------
@@ -229,7 +291,56 @@ the set of its address under the index function and that keep a second
 install of an address out while a tracker for it is active, and none of them
 was written.
 
-3.4 Status of the properties
+3.4 Induction of the partition property
+---------------------------------------
+
+The ``part_induct`` task reads the slice harness with ``PARTS`` = 1 and
+``PARTITION_ONLY`` = 1 and runs k-induction to depth 4 on the two region
+assertions of the slice (``a_draw_region``, ``a_install_region``) and the
+strengthening invariants of the table below. None of them constrains the
+tag and metadata stores, the trackers or the memory model.
+
+=========================  ============================================================================
+Invariant                  Statement
+=========================  ============================================================================
+``a_inv_gen_fill``         The draw queue holds at most four words.
+``a_inv_rank_range``       Every queued rank is below its region count, for every count from 1 to 16.
+``a_inv_region_counts``    The registered region counts and the counts of set bits below each region agree with the registered bitmaps of the draw unit.
+``a_inv_draw_port``        The partition on the draw port is the decision stage's while it refills its candidate or the compare stage is empty, and the compare stage's otherwise.
+``a_inv_candidate``        A decision with a valid candidate knows its draw, its empty flag matches the registered bitmap of its partition, and unless that bitmap is empty the candidate's region is set in it.
+``a_inv_draw_head``        A valid queue head of a non-empty bitmap lies in the current bitmap of the port's partition.
+``a_inv_draw_next``        As ``a_inv_draw_head`` for the word behind the head.
+=========================  ============================================================================
+
+The ``part_induct`` task was started once in this round and stopped while
+its model was being written, before the solver ran, so the induction has
+no result. The ``part`` task (BMC, depth 18) was not run. The only bounded
+figure with two partitions is the ``deep`` run of section 3.2, with no
+counterexample through step 14.
+
+3.5 Response bound
+------------------
+
+The ``bound`` task checks property 5 with ``MEM_LATENCY`` = 1 and ``BOUND``
+= 12, and the ``bound_slow`` task with ``MEM_LATENCY`` = 3 and ``BOUND`` =
+16, both by BMC to depth 20 with the response port always ready. A pass at
+depth D states that no request whose last beat is taken at step D - BOUND or
+earlier waits BOUND cycles or more. At depth 20 these are requests taken in
+the first 8 or 4 cycles, which are admitted into an empty slice.
+
+The replay of a waiter that misses (R3 of the design review) and the
+uncached service after four locked draws (R7) have the cover statements
+``c_replay_primary`` and ``c_give_up``. Neither was reached within the
+depths of this round, so the bound runs do not exercise either path, and no
+bound is stated for a loaded slice. Both paths are checked in simulation by
+``a_answer_id`` and ``a_answer_gap`` (section 4).
+
+Neither bound task was run after the memory model gained ``MEM_LATENCY``.
+With M = 1 the model drives exactly as the earlier prompt mode, whose run
+(``BOUND`` = 12, depth 20) passed in 72 s on this RTL. ``bound_slow`` has
+never run.
+
+3.6 Status of the properties
 ----------------------------
 
 The table below sums up.
@@ -237,11 +348,11 @@ The table below sums up.
 ===  ========================================================================================
 No.  Status
 ===  ========================================================================================
-1    Bounded, depth 20 (``make formal``), on the slice harness. No counterexample. Not proved: the induction of section 3.3 is not closed.
-2    Bounded, depth 20 (``make formal``), on the slice harness. No counterexample. Not proved. No invariant yet ties a pending install to the absence of its address in the store (tracker search, merges and the placement of tags by the index function).
-3    Bounded, depth 20 (``make formal``), on the slice harness. No counterexample, but no run reaches a hit (section 3.2).
-4    Proved (unbounded, k-induction) on ``dbl_repl_draw`` at the formal, layout and full sizes, for both candidates.
-5    Bounded, depth 20, ``BOUND`` = 12, prompt memory, on the slice harness. No counterexample. Not proved for a loaded slice.
+1    Bounded, depth 20 (``safety``), on the slice harness. No counterexample. Not proved: the induction of section 3.3 is not closed.
+2    Bounded, depth 20 (``safety``), on the slice harness. No counterexample. Not proved. No invariant yet ties a pending install to the absence of its address in the store (tracker search, merges and the placement of tags by the index function).
+3    Bounded, depth 20 (``safety``), on the slice harness. No counterexample, but no run reaches a hit (section 3.2).
+4    Proved (unbounded, k-induction) on ``dbl_repl_draw`` at the formal, layout and full sizes, for both candidates. On the slice with two partitions (``a_install_region``), bounded at depth 15 (``deep`` with the partition script); the induction of section 3.4 has no result.
+5    Bounded, depth 20, ``BOUND`` = 12, memory answering at once, on the slice harness before this round's change. No counterexample. Not rerun. Not proved for a loaded slice, and R3 and R7 are not reached.
 ===  ========================================================================================
 
 4. Simulation Versions
@@ -264,12 +375,15 @@ Assertion               Geometry       Check
 ``a_hit_pointers``      all            On every hit, the tag at ``hit_loc`` names ``hit_fptr`` and the metadata points back.
 ``a_hit_domain``        all            On every hit, the tag holds the request's domain and address.
 ``a_draw_region``       all            As property 4 for the registered candidate, whenever a draw is taken.
-``a_answer_gap``        all            While a request is open, a response ends within ``RESPONSE_BOUND`` (4096) cycles in which the response channel is ready.
+``a_install_region``    all            As ``a_install_region`` of the slice harness, on every install that fires.
+``a_answer_id``         all            While a request of an ID is open, a response of that ID ends within ``RESPONSE_BOUND`` (4096) cycles in which the response channel could move.
+``a_answer_gap``        all            While a request is open, a response ends within ``RESPONSE_BOUND`` (4096) cycles in which the response channel could move.
 ======================  =============  ==========================================================================
 
 The scans are left out at the layout and full sizes, where a store has
-thousands of words. The testbench reuses request IDs, so ``a_answer_gap``
-bounds the time between answers rather than each request's wait.
+thousands of words. The testbench reuses request IDs, so ``a_answer_id``
+bounds the time between answers of one ID rather than each request's wait.
+Its count restarts at every answer of the ID.
 
 The proved draw properties are covered in simulation only in part.
 ``a_draw_region`` of ``dbl_props`` checks the candidate that the decision
@@ -279,16 +393,20 @@ behind it, but no assertion checks ``o_draw_next_fptr`` at the unit output.
 fill (``a_gen_fill``), but not the agreement of its registered region counts
 with the bitmaps.
 
-``dbl_props`` was last run with the testbench on the RTL before the two-stage
-tag decision, where none of its assertions failed in the formal-size and
-layout-size entries of ``dv/tests/tests.list``. That run has not been
-repeated on the current RTL.
+``dbl_props`` was run with the testbench on the current RTL, built by
+``dv/run_tests.py`` for the formal size with the simulator, in the formal-size
+entries of ``smoke``, ``merge``, ``random_serial`` (seeds 1, 2 and 5) and
+``random_concurrent`` (seeds 1, 2, 5 and 6) of ``dv/tests/tests.list``. The
+nine tests passed, and no assertion of ``dbl_props`` failed. The layout-size
+and full-size entries of these tests were not run in this round, because
+their builds did not finish in the time available.
 
 5. Findings
 ===========
 
 No property of the requirements failed in any run, and no induction step
-ended in a state that was shown to be reachable. The release window of the
+ended in a state that was shown to be reachable. The simulation runs of
+section 4 raised no assertion of ``dbl_props``. The release window of the
 earlier RTL, in which a released entry's metadata was cleared before its tag,
 is closed: the install engine now clears the metadata in the cycle the port
 takes the tag write (``dbl_repl``, ``meta_clear_now``), and the slice harness
@@ -308,9 +426,25 @@ fails the target. A single run can be started from ``formal/``:
    sby -f dbl_formal.sby -d ../build/formal/formal_safety safety
    sby -f dbl_draw.sby -d ../build/formal/draw_formal formal
 
-The tasks ``deep`` (BMC, depth 30), ``reach`` (cover, depth 36), ``pdr``,
-``induct`` and ``invariants`` of ``dbl_formal.sby`` and ``reach`` of
-``dbl_draw.sby`` are not in ``make formal``. A ``reach`` task fails whenever
+The table below lists the tasks of ``dbl_formal.sby``.
+
+==============  ===========  =====  ==========================================================
+Task            Mode         Depth  Parameters
+==============  ===========  =====  ==========================================================
+``safety``      BMC          20     none
+``bound``       BMC          20     ``MEM_LATENCY`` = 1, ``BOUND`` = 12
+``bound_slow``  BMC          20     ``MEM_LATENCY`` = 3, ``BOUND`` = 16
+``part``        BMC          18     ``PARTS`` = 1
+``part_induct`` k-induction  4      ``PARTS`` = 1, ``PARTITION_ONLY`` = 1
+``deep``        BMC          30     none
+``reach``       cover        36     none
+``pdr``         abc pdr             none
+``induct``      k-induction  3      ``INDUCT`` = 1, ``BIJECTION_ONLY`` = 1
+``invariants``  BMC          20     ``INDUCT`` = 1
+==============  ===========  =====  ==========================================================
+
+``make formal`` runs ``safety`` and ``bound``, with the three draw tasks of ``dbl_draw.sby``. The other tasks are not in it.The ``reach`` task of ``dbl_draw.sby`` is not in ``make
+formal`` either. A ``reach`` task fails whenever
 a cover statement is out of reach, which measures the runs rather than the
 design. The ``pdr`` task runs ``abc pdr`` on the slice harness without the
 invariants.
