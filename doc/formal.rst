@@ -355,6 +355,10 @@ No.  Status
 5    Bounded, depth 20, ``BOUND`` = 12, memory answering at once, on the slice harness before this round's change. No counterexample. Not rerun. Not proved for a loaded slice, and R3 and R7 are not reached.
 ===  ========================================================================================
 
+The depth-20 figures come from the runs of section 3.1, made on this RTL
+with the harness as it was before the changes of this round, and were not
+repeated after them.
+
 4. Simulation Versions
 ======================
 
