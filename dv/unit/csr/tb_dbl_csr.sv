@@ -219,8 +219,11 @@ module tb;
       dom_cnt_rsp_valid <= 1'b0;
     end else begin
       dom_cnt_rsp_valid <= 1'b0;
-      if (dom_cnt_rd_valid) begin
-        cnt_wait <= cnt_delay;
+      if (dom_cnt_rd_valid && cnt_delay == 1) begin
+        dom_cnt_rsp_valid <= 1'b1;
+        dom_cnt_rsp_data  <= m_dom_cnt[dom_cnt_rd_dom];
+      end else if (dom_cnt_rd_valid) begin
+        cnt_wait <= cnt_delay - 1;
         cnt_dom  <= dom_cnt_rd_dom;
       end else if (cnt_wait > 1) begin
         cnt_wait <= cnt_wait - 1;
