@@ -11,9 +11,11 @@ rtl/dbl_ingress_credit.sv
 rtl/dbl_ingress_arb.sv
 rtl/dbl_ingress_out.sv
 rtl/dbl_ingress.sv
+rtl/dbl_idx_refresh.sv
 rtl/dbl_idx.sv
 rtl/dbl_tag_ram.sv
 rtl/dbl_tag_cmp.sv
+rtl/dbl_tag_conf.sv
 rtl/dbl_tag.sv
 rtl/dbl_repl_draw.sv
 rtl/dbl_repl.sv
@@ -27,6 +29,7 @@ rtl/dbl_mshr_wbb.sv
 rtl/dbl_mshr.sv
 rtl/dbl_data_rsp.sv
 rtl/dbl_data.sv
+rtl/dbl_csr_walk.sv
 rtl/dbl_csr.sv
 rtl/dbl_top.sv
 formal/dbl_formal_top.sv

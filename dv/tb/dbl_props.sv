@@ -7,7 +7,10 @@ module dbl_props
   import dbl_pkg::*;
 #(
   parameter int unsigned PEND_DEPTH     = 8,
-  parameter int unsigned RESPONSE_BOUND = 4096
+  // Saturating tests queue a full pool behind two write-back entries at the
+  // formal size, so one requester ID can wait several thousand cycles while
+  // memory answers. The bound catches a lost request, not a slow one.
+  parameter int unsigned RESPONSE_BOUND = 65536
 ) (
   input  logic                            i_clk,
   input  logic                            i_rst_n,
