@@ -33,9 +33,9 @@ The table below lists the findings.
    * - R2
      - A conflict eviction takes the tag of a line whose fill is in flight.
      - high
-     - Conflict eviction is not built. Every conflict is served uncached, so
-       no pending line can be taken.
-     - ``conflict_uncached`` (formal size)
+     - The conflict choice takes only tags whose entry no tracker holds and
+       that are not busy. With none left the request is served uncached.
+     - ``conflict_eviction`` and ``conflict_uncached`` (formal size)
    * - R3
      - A replayed waiter that misses matches its own tracker and replays for
        ever.
@@ -55,21 +55,24 @@ The table below lists the findings.
      - The walker or a refresh starts before the clear after reset and writes
        back random lines.
      - high
-     - Walker and refresh are not built. No request is accepted before the
-       clear ends and a key set is active.
-     - ``reset_first_cycle``, ``reset_mid_traffic``
+     - The walker and the refresh sequencer start only after the clear. No
+       request is accepted before the clear ends and a key set is active.
+     - ``walk_reset``, ``refresh_after_reset``, ``reset_first_cycle``,
+       ``reset_mid_traffic``
    * - R6
      - A partition takes a credit that has no tracker after a minimum is
        raised.
      - medium
      - Credits plus trackers never exceed the tracker count, and minimums sum
        to at most the tracker count less one (S2).
-     - ``partition_min_limit``, admission and register unit tests
+     - ``partition_min_limit``, ``r6_min_raise``, admission and register
+       unit tests
    * - R7
      - A one-region partition redraws a locked entry for ever.
      - medium
      - After four locked draws the request is served uncached.
-     - ``locked_redraw`` (formal size), tag unit test
+     - ``locked_redraw`` and ``conflict_locked`` (formal size), tag unit
+       test
    * - R8
      - A read waits for a write-back whose response is an error, then fetches
        stale memory with a good response.
@@ -94,10 +97,10 @@ The table below lists the findings.
      - Relocation or a full write-back buffer holds the shared pipeline and
        delays every partition.
      - high
-     - No change. Relocation is not built. The effect of a full write-back
-       buffer is listed as a known issue (S4).
-     - ``isolation_with_writes`` for the write-back buffer, relocation not
-       built
+     - No change. Relocation holds the tag pipeline while it runs. The effect
+       of a full write-back buffer is listed as a known issue (S4).
+     - ``isolation_with_writes`` for the write-back buffer,
+       ``r11_reloc_isolation`` for relocation
    * - R12
      - All-dirty misses are limited to about 0.25 lines per cycle.
      - medium
@@ -141,10 +144,9 @@ The table below lists the findings.
      - A tenant that keeps one hot line busy stops the region walker from
        ever starting.
      - medium
-     - The walker is not built. The interface specification (section 8.4)
-       pauses admission of the partition until the trackers that hold the
-       region's entries drain.
-     - planned: ``walker_hot_line``
+     - Admission of the partition pauses until the trackers that hold the
+       region's entries drain (interface specification, section 8.4).
+     - not built: ``walker_hot_line``
    * - P1
      - A decision that stalls through a maintenance cycle keeps tag data older
        than that cycle's writes, while the pending entry covering them

@@ -82,7 +82,9 @@ i_req_last     in         1      Last beat of the request
 =============  =========  =====  ==========================================
 
 ``o_req_ready`` is low during reset, during the RAM clear that follows reset,
-until a key set is active (section 6.3) and while the request pool is full. It
+until a key set is active (section 6.3) and while the request pool has no
+free slot beyond those kept for the region walker (four, or one at the formal
+size, section 8.4). It
 does not depend combinationally on ``i_req_valid``.
 
 2.3 Response channel
@@ -484,10 +486,10 @@ place with the same entry, and no other entry is evicted. With no conflict
 candidate, the request is served uncached (section 3.6) and consumes nothing
 further.
 
-A conflict that ends in a conflict choice or an uncached service is a
-conflict event. It increments ``CNT_CONFLICTS`` and the installing domain's
+A conflict choice counts in ``CNT_INSTALLS``. A conflict that ends in a
+conflict choice or an uncached service is a conflict event. It increments ``CNT_CONFLICTS`` and the installing domain's
 ``CNT_DOMAIN_CONFLICTS``. A conflict resolved by relocation is not a conflict
-event. Each attempt increments ``CNT_RELOC_ATTEMPTS`` and each successful one
+event. Each attempt that consumes an output increments ``CNT_RELOC_ATTEMPTS`` and each successful one
 ``CNT_RELOC_SUCCESS``. ``CNT_EVICTIONS`` counts valid lines evicted by victim
 draws and by conflict choices.
 
@@ -515,8 +517,8 @@ During reset ``o_req_ready``, ``o_rsp_valid``, ``o_axi_awvalid``,
 -------------
 
 After reset the slice clears the valid bits of every tag and data entry and
-the per-domain conflict counters. The clear takes ``max(SETS, 256) + 8``
-cycles or fewer, and ``STATUS.CLEAR_DONE`` is set when it ends. APB accesses are served from the first cycle after reset.
+the per-domain conflict counters. The clear takes ``SETS + 8`` cycles or
+fewer, and ``STATUS.CLEAR_DONE`` is set when it ends. APB accesses are served from the first cycle after reset.
 
 6.3 Keys
 --------
@@ -544,7 +546,8 @@ while a refresh is requested or running adds nothing. ``STATUS.REFRESH_BUSY``
 is set from the request until the refresh ends.
 
 While ``STATUS.SHADOW_COMMITTED`` is clear, the refresh waits and sets
-``IRQ_STATUS.KEY_REQUEST``. Once a set is committed, the refresh runs these
+``IRQ_STATUS.KEY_REQUEST``. A threshold written at or below the current
+``CNT_CONFLICTS`` requests a refresh as well. Once a set is committed, the refresh runs these
 steps in order:
 
 1. Admission of new requests stops. Requests keep being accepted into the
@@ -555,6 +558,8 @@ steps in order:
    regions (section 8.4), with ``STATUS.WALK_BUSY`` set.
 4. The write-back buffer empties, every write having its B response.
 5. The committed set becomes active, ``STATUS.SHADOW_COMMITTED`` is cleared,
+   (a shadow word written after the commit makes the refresh wait here for a
+   new commit, with ``IRQ_STATUS.KEY_REQUEST`` set again),
    the generator counter is cleared and ``CNT_CONFLICTS`` is cleared.
 6. ``CNT_REFRESHES`` is incremented, ``STATUS.REFRESH_BUSY`` is cleared and
    admission resumes.
@@ -628,38 +633,39 @@ to four wait states.
 
 The table below gives the fields of the registers that have more than one.
 
-=================  =====  ================  ========  ============================================
-Register           Bits   Field             Reset     Description
-=================  =====  ================  ========  ============================================
-CONFIG             4:0    SETS_LOG2         build     Base-2 logarithm of sets per skew
-CONFIG             11:8   WAYS              build     Ways per skew
-CONFIG             20:16  ENTRIES_LOG2      build     Base-2 logarithm of data entries
-CONFIG             31:24  TRACKERS          build     Trackers
-MODE               3:0    USABLE_WAYS       WAYS      Legal from min(8, WAYS) to WAYS
-MODE               5:4    RELOC_ATTEMPTS    0         0 disables relocation, up to 3
-MODE               8      TIE_SKEW1         0         1 breaks ties to skew 1, 0 at random
-STATUS             0      CLEAR_DONE        0         RAM clear has ended
-STATUS             1      KEYS_VALID        0         A key set is active
-STATUS             2      SHADOW_COMMITTED  0         A committed set waits for a refresh
-STATUS             3      REFRESH_BUSY      0         Key refresh running
-STATUS             4      WALK_BUSY         0         Region walker running
-COMMAND            0      REFRESH           0         Starts a key refresh
-IRQ_STATUS/ENABLE  0      MEM_READ_ERR      0         A memory read returned an error
-IRQ_STATUS/ENABLE  1      MEM_WRITE_ERR     0         A memory write returned an error
-IRQ_STATUS/ENABLE  2      MALFORMED         0         A malformed request was received
-IRQ_STATUS/ENABLE  3      KEY_REQUEST       0         A refresh waits for a committed key set
-PART_REGIONS[p]    15:0   REGIONS           note 1    Regions owned by partition p
-PART_WEIGHT[p]     3:0    WEIGHT            1         Grants per round, 1 to 15
-PART_MIN[p]        5:0    MIN               0         Trackers reserved for partition p
-PART_MAX[p]        5:0    MAX               TRACKERS  Trackers partition p may hold, 1 to TRACKERS
-DOMAIN_PART[d]     3:0    PARTITION         0         Partition of domain d
-=================  =====  ================  ========  ============================================
+==================  =====  ================  ========  ============================================
+Register            Bits   Field             Reset     Description
+==================  =====  ================  ========  ============================================
+CONFIG              4:0    SETS_LOG2         build     Base-2 logarithm of sets per skew
+CONFIG              11:8   WAYS              build     Ways per skew
+CONFIG              20:16  ENTRIES_LOG2      build     Base-2 logarithm of data entries
+CONFIG              31:24  TRACKERS          build     Trackers
+MODE                3:0    USABLE_WAYS       WAYS      Legal from min(8, WAYS) to WAYS
+MODE                5:4    RELOC_ATTEMPTS    0         0 disables relocation, up to 3
+MODE                8      TIE_SKEW1         0         1 breaks ties to skew 1, 0 at random
+CONFLICT_THRESHOLD  31:0   THRESHOLD         0         Conflict events that start a refresh, 0 off
+STATUS              0      CLEAR_DONE        0         RAM clear has ended
+STATUS              1      KEYS_VALID        0         A key set is active
+STATUS              2      SHADOW_COMMITTED  0         A committed set waits for a refresh
+STATUS              3      REFRESH_BUSY      0         Key refresh running
+STATUS              4      WALK_BUSY         0         Region walker running
+COMMAND             0      REFRESH           0         Starts a key refresh
+IRQ_STATUS/ENABLE   0      MEM_READ_ERR      0         A memory read returned an error
+IRQ_STATUS/ENABLE   1      MEM_WRITE_ERR     0         A memory write returned an error
+IRQ_STATUS/ENABLE   2      MALFORMED         0         A malformed request was received
+IRQ_STATUS/ENABLE   3      KEY_REQUEST       0         A refresh waits for a committed key set
+PART_REGIONS[p]     15:0   REGIONS           note 1    Regions owned by partition p
+PART_WEIGHT[p]      3:0    WEIGHT            1         Grants per round, 1 to 15
+PART_MIN[p]         5:0    MIN               0         Trackers reserved for partition p
+PART_MAX[p]         5:0    MAX               TRACKERS  Trackers partition p may hold, 1 to TRACKERS
+DOMAIN_PART[d]      3:0    PARTITION         0         Partition of domain d
+==================  =====  ================  ========  ============================================
 
 Note 1: partition 0 resets to all 16 regions and the others to none.
 
 The following writes are illegal and return PSLVERR:
 
-* ``USABLE_WAYS`` outside its legal range, or ``RELOC_ATTEMPTS`` above 3;
+* ``USABLE_WAYS`` outside its legal range;
 * a region bitmap that overlaps another partition's bitmap;
 * a weight of zero, a maximum of zero or above ``TRACKERS``, a minimum
   above the partition's maximum, or a maximum below the partition's minimum;
@@ -720,8 +726,14 @@ or conflict choice of ``p`` uses the region. The region is then walked:
 3. The walk ends when every Clean-Invalidate it issued has completed.
 
 The walker's Clean-Invalidates act exactly as section 3.5 states, writing a
-dirty line back, but they are never answered on the response port. They take
-a request slot and enter ahead of new requests, as replays do. A line of the
+dirty line back, but they are never answered on the response port. They are
+counted as requests (``CNT_HITS`` or ``CNT_MISSES``, and ``CNT_WRITEBACKS``
+for a dirty line). They take one of the pool slots kept for the walker and
+enter ahead of new requests, as replays do. Each takes one tracker credit of
+the partition its domain maps to, under no maximum, and only while the free
+trackers exceed the sum of every partition's unused minimum (section 8.2).
+While it waits for that credit, only partitions below their minimum are
+granted. A line of the
 region that a request hits before the walker reaches it hits normally. When
 the walk ends, no entry of the region is valid unless a request installed
 there after the region was given to another partition.

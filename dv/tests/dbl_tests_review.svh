@@ -568,6 +568,11 @@ task test_conflict_uncached();
   set0 = model.set_index(0, dom, a);
   set1 = model.set_index(1, dom, a);
 
+  // The sets fill in partition 0, then the domain moves to partition 1, whose
+  // one region holds none of its lines, so a conflict has no candidate
+  set_regions(0, 16'h7FFF);
+  set_regions(1, 16'h8000);
+
   // Fill both candidate sets
   n = 0;
   while (!sets_full(model, dom, a) && n < 200) begin
@@ -581,6 +586,7 @@ task test_conflict_uncached();
     fail("candidate sets never filled");
     finish_test();
   end
+  set_domain_part(dom, 1);
 
   // Read, partial write, read, stash and full write, all uncached
   r = mk(REF_READ, a, dom);
