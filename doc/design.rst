@@ -421,21 +421,21 @@ hold.
 
 The table below gives the ports added for the engine.
 
-=======================  =========  ==============================================
-Port                     Direction  Description
-=======================  =========  ==============================================
-``i_reloc_attempts``     in         ``MODE.RELOC_ATTEMPTS``
-``i_part_bitmap``        in         Region bitmaps of the partitions
-``i_lock_valid/fptr``    in         Entries held by trackers
-``i_draw_scale``         in         ``G[16:1]`` of the draw queue head
-``o_reloc_idx_*``        out        Address, domain and skew sent to ``dbl_idx``
-``i_reloc_set_*``        in         Set of the other skew, in order
-``o_hold``               out        No release or walker lookup in ``dbl_repl``
-``i_repl_quiet``         in         Install engine empty and maintenance idle
-``o_move_*``             out        Entry, old and new location, address, domain
-``i_move_done``          in         Tag writes of the move taken
-``o_conflict_valid/dom`` out        Conflict event and its domain
-=======================  =========  ==============================================
+========================  =========  ==============================================
+Port                      Direction  Description
+========================  =========  ==============================================
+``i_reloc_attempts``      in         ``MODE.RELOC_ATTEMPTS``
+``i_part_bitmap``         in         Region bitmaps of the partitions
+``i_lock_valid/fptr``     in         Entries held by trackers
+``i_draw_scale``          in         ``G[16:1]`` of the draw queue head
+``o_reloc_idx_*``         out        Address, domain and skew sent to ``dbl_idx``
+``i_reloc_set_*``         in         Set of the other skew, in order
+``o_hold``                out        No release or walker lookup in ``dbl_repl``
+``i_repl_quiet``          in         Install engine empty and maintenance idle
+``o_move_*``              out        Entry, old and new location, address, domain
+``i_move_done``           in         Tag writes of the move taken
+``o_conflict_valid/dom``  out        Conflict event and its domain
+========================  =========  ==============================================
 
 The engine pulses ``reloc_attempt`` with each output it takes for a
 relocation and ``reloc_success`` with each move. ``conflict`` is counted when

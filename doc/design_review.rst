@@ -167,7 +167,7 @@ The table below lists the findings.
        ``dbl_pipe.m``
 
 2. Miss-Path Findings
-====================
+=====================
 
 A review of the miss-path rework added cases T1 to T5. Each row gives the
 failing case, its severity, the fix in the design or the plan, and the test

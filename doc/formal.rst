@@ -432,20 +432,20 @@ fails the target. A single run can be started from ``formal/``:
 
 The table below lists the tasks of ``dbl_formal.sby``.
 
-==============  ===========  =====  ==========================================================
-Task            Mode         Depth  Parameters
-==============  ===========  =====  ==========================================================
-``safety``      BMC          20     none
-``bound``       BMC          20     ``MEM_LATENCY`` = 1, ``BOUND`` = 12
-``bound_slow``  BMC          20     ``MEM_LATENCY`` = 3, ``BOUND`` = 16
-``part``        BMC          18     ``PARTS`` = 1
-``part_induct`` k-induction  4      ``PARTS`` = 1, ``PARTITION_ONLY`` = 1
-``deep``        BMC          30     none
-``reach``       cover        36     none
-``pdr``         abc pdr             none
-``induct``      k-induction  3      ``INDUCT`` = 1, ``BIJECTION_ONLY`` = 1
-``invariants``  BMC          20     ``INDUCT`` = 1
-==============  ===========  =====  ==========================================================
+===============  ===========  =====  ==========================================================
+Task             Mode         Depth  Parameters
+===============  ===========  =====  ==========================================================
+``safety``       BMC          20     none
+``bound``        BMC          20     ``MEM_LATENCY`` = 1, ``BOUND`` = 12
+``bound_slow``   BMC          20     ``MEM_LATENCY`` = 3, ``BOUND`` = 16
+``part``         BMC          18     ``PARTS`` = 1
+``part_induct``  k-induction  4      ``PARTS`` = 1, ``PARTITION_ONLY`` = 1
+``deep``         BMC          30     none
+``reach``        cover        36     none
+``pdr``          abc pdr             none
+``induct``       k-induction  3      ``INDUCT`` = 1, ``BIJECTION_ONLY`` = 1
+``invariants``   BMC          20     ``INDUCT`` = 1
+===============  ===========  =====  ==========================================================
 
 ``make formal`` runs ``safety`` and ``bound``, with the three draw tasks of ``dbl_draw.sby``. The other tasks are not in it.The ``reach`` task of ``dbl_draw.sby`` is not in ``make
 formal`` either. A ``reach`` task fails whenever

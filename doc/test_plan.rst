@@ -78,7 +78,8 @@ u2_locked_uncached         Read waits for an entry, replays into four locked  5.
 u2_conflict_uncached       Read waits for an entry, replays into a conflict   5.6
                            after usable ways are lowered
 u4a_clean_inv_hit          Clean-Invalidate hit with the buffer full,         3.5, 8
-                           answered after its B, hit p99 of another partition
+                           answered after its B, hit p99 of another
+                           partition
 u4b_free_race              Install decided around the B that frees an entry,  4.2
                            one memory write per line
 u4c_uncached_write         Uncached write with the buffer full, answered      3.6
