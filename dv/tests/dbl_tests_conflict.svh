@@ -614,6 +614,7 @@ task test_conflict_rate();
   logic [31:0] misses1;
   logic [31:0] conflicts1;
   logic [31:0] installs1;
+  logic [31:0] evictions;
   bring_up();
   if (!$value$plusargs("MODEL_RATE=%f", model_rate)) begin
     fail("no +MODEL_RATE given from dv/model/buckets.py");
@@ -625,8 +626,21 @@ task test_conflict_rate();
   set_memory(20);
   gap_pct = 0;
 
-  // Warm-up of three installs per entry, as the model's fill and warm-up
-  warm = 3 * ENTRIES;
+  // Fill every data entry, as the model starts full. Victims are drawn at
+  // random, so the fill takes about ENTRIES * ln(ENTRIES) misses, and a
+  // store that is not yet full has too few conflicts.
+  do begin
+    for (int i = 0; i < 1000; i++) begin
+      send(mk(REF_READ, rand_addr(), 8'($urandom_range(3))));
+      while (drv_q.size() > 16) @(posedge vif.clk);
+    end
+    wait_idle(400000);
+    apb_read(REG_CNT_INSTALLS, installs0);
+    apb_read(REG_CNT_EVICTIONS, evictions);
+  end while (installs0 - evictions < 32'(ENTRIES));
+
+  // Warm-up of two installs per entry, as the model's
+  warm = 2 * ENTRIES;
   for (int i = 0; i < warm; i++) begin
     send(mk(REF_READ, rand_addr(), 8'($urandom_range(3))));
     while (drv_q.size() > 16) @(posedge vif.clk);
