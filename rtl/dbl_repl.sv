@@ -132,6 +132,7 @@ module dbl_repl
     logic data_write;
     logic mark;
     logic meta_clear;
+    logic meta_move;
     logic release_done;
     logic walk_rsp;
   } jobs_t;
@@ -615,6 +616,7 @@ module dbl_repl
   /* verilator lint_on UNUSEDSIGNAL */
   word_t                        exec_word_r;
   logic                         meta_clear_now;
+  logic                         meta_move_now;
   jobs_t                        exec_jobs_r;
   jobs_t                        exec_jobs_nxt;
   jobs_t                        exec_jobs_left;
@@ -708,6 +710,7 @@ module dbl_repl
       load_jobs            = '0;
       load_jobs.tag_victim = move_match;
       load_jobs.tag_new    = move_match;
+      load_jobs.meta_move  = move_match;
     end
   end
 
@@ -719,15 +722,22 @@ module dbl_repl
   // nor pointed back at by its entry.
   assign meta_clear_now  = exec_valid_r && exec_jobs_r.meta_clear && !exec_jobs_r.tag_victim
                          && maint_r[0].valid && i_maint_ready;
+  // A move rewrites the reverse pointer in the cycle the port takes both of
+  // its tag writes. The old tag would otherwise stay valid for a cycle under
+  // an entry that already points at the new way.
+  assign meta_move_now   = exec_valid_r && exec_jobs_r.meta_move && !exec_jobs_r.tag_victim
+                         && !exec_jobs_r.tag_new && maint_r[0].valid && maint_r[1].valid
+                         && i_maint_ready;
   assign meta_write      = (exec_valid_r && exec_first_r && !exec_jobs_r.meta_clear
-                            && !exec_walk_r) || meta_clear_now;
+                            && !exec_jobs_r.meta_move && !exec_walk_r)
+                         || meta_clear_now || meta_move_now;
   assign meta_write_fptr = exec_cmd_r.fptr;
 
   always_comb begin
     meta_write_data = '0;
     if (exec_move_r) begin
       meta_write_data = exec_meta_r;
-      if (exec_jobs_r.tag_new) meta_write_data.rptr = exec_cmd_r.rptr;
+      if (exec_jobs_r.meta_move) meta_write_data.rptr = exec_cmd_r.rptr;
     end else case (exec_cmd_r.kind)
       RC_INSTALL: begin
         meta_write_data.valid = 1'b1;
@@ -895,6 +905,9 @@ module dbl_repl
     end
     if (meta_clear_now) begin
       exec_jobs_nxt.meta_clear = 1'b0;
+    end
+    if (meta_move_now) begin
+      exec_jobs_nxt.meta_move = 1'b0;
     end
     if (walk_answer) begin
       exec_jobs_nxt.walk_rsp = 1'b0;
@@ -1181,8 +1194,16 @@ module dbl_repl
 
   a_meta_write_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    meta_clear_now |-> !exec_first_r)
+    (meta_clear_now || meta_move_now) |-> !exec_first_r)
   else $error("dbl_repl: two metadata writes for one command");
+
+  a_move_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    meta_write && exec_move_r && exec_jobs_r.meta_move |->
+    o_maint[0].valid && o_maint[0].write && !o_maint[0].wdata.valid && i_maint_ready
+    && (o_maint[0].loc == exec_meta_r.rptr) && o_maint[1].valid && o_maint[1].write
+    && o_maint[1].wdata.valid && (o_maint[1].loc == exec_cmd_r.rptr))
+  else $error("dbl_repl: moved entry repointed apart from its tag writes");
 
   a_release_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
