@@ -138,6 +138,9 @@ module dbl_tag_conf
   logic [CANDS-1:0]        choice_ok;
   logic [CANDS-1:0]        select;
   logic [INDEX_W-1:0]      select_index;
+  fptr_t                   select_fptr;
+  addr_t                   loc_addr;
+  dom_t                    loc_dom;
   logic                    select_skew;
   way_t                    select_way;
 
@@ -162,12 +165,30 @@ module dbl_tag_conf
   // Pick of rank pick_r
   always_comb begin
     select_index = '0;
+    select_fptr  = '0;
     for (int c = 0; c < CANDS; c++) begin
       select[c] = mask_r[c] && (rank_r[c] == pick_r);
-      if (select[c]) select_index = select_index | INDEX_W'(c);
+      if (select[c]) begin
+        select_index = select_index | INDEX_W'(c);
+        select_fptr  = select_fptr | fptr_r[c];
+      end
     end
     select_skew = (32'(select_index) >= WAYS);
     select_way  = select_skew ? way_t'(32'(select_index) - WAYS) : way_t'(select_index);
+  end
+
+  // Tag at the picked location
+  always_comb begin
+    loc_addr = '0;
+    loc_dom  = '0;
+    for (int s = 0; s < SKEWS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if ((loc_r.skew == 1'(s)) && (loc_r.way == way_t'(w))) begin
+          loc_addr = i_tag[s][w].addr;
+          loc_dom  = i_tag[s][w].dom;
+        end
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -333,12 +354,12 @@ module dbl_tag_conf
 
     if (state_r == S_SELECT) begin
       loc_r       <= {select_skew, i_set[select_skew], select_way};
-      pick_fptr_r <= fptr_r[select_index];
+      pick_fptr_r <= select_fptr;
     end
 
     if (state_r == S_TAG_WAIT) begin
-      addr_r <= i_tag[loc_r.skew][loc_r.way].addr;
-      dom_r  <= i_tag[loc_r.skew][loc_r.way].dom;
+      addr_r <= loc_addr;
+      dom_r  <= loc_dom;
     end
 
     if ((state_r == S_INDEX_WAIT) && i_set_valid) other_r <= i_set_other;
