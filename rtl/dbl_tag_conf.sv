@@ -76,6 +76,7 @@ module dbl_tag_conf
 
   localparam int unsigned CANDS   = SKEWS * WAYS;
   localparam int unsigned RANK_W  = $clog2(CANDS + 1);
+  localparam int unsigned GROUPS  = (CANDS + 3) / 4;
   localparam int unsigned SCALE_W = 16;
   localparam int unsigned PROD_W  = SCALE_W + RANK_W;
   localparam int unsigned INDEX_W = $clog2(CANDS);
@@ -139,6 +140,8 @@ module dbl_tag_conf
   logic [CANDS-1:0]        select;
   logic [INDEX_W-1:0]      select_index;
   fptr_t                   select_fptr;
+  logic [RANK_W-1:0]       group_base  [GROUPS+1];
+  logic [1:0]              group_below [CANDS];
   addr_t                   loc_addr;
   dom_t                    loc_dom;
   logic                    select_skew;
@@ -333,14 +336,9 @@ module dbl_tag_conf
 
     if (state_r == S_MASK) mask_r <= mask_nxt;
 
-    // Count and the rank of every candidate, each formed on its own
+    // Rank of every candidate
     if (state_r == S_COUNT) begin
-      for (int c = 0; c < CANDS; c++) begin
-        logic [RANK_W-1:0] below;
-        below = '0;
-        for (int b = 0; b < c; b++) below = below + RANK_W'(mask_r[b]);
-        rank_r[c] <= below;
-      end
+      for (int c = 0; c < CANDS; c++) rank_r[c] <= group_base[c/4] + RANK_W'(group_below[c]);
     end
 
     if (take) begin
@@ -367,14 +365,28 @@ module dbl_tag_conf
     if (state_r == S_TARGET_WAIT) to_r <= i_first_loc[!loc_r.skew];
   end
 
+  // Counts in groups of four
+  // A running sum over all candidates ripples through every one of them and
+  // misses the clock, so the masks are counted per group of four first.
+  always_comb begin
+    for (int c = 0; c < CANDS; c++) begin
+      group_below[c] = '0;
+      for (int b = (c / 4) * 4; b < c; b++) group_below[c] = group_below[c] + 2'(mask_r[b]);
+    end
+    group_base[0] = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      logic [RANK_W-1:0] group_count;
+      group_count = '0;
+      for (int b = g * 4; (b < g * 4 + 4) && (b < CANDS); b++) begin
+        group_count = group_count + RANK_W'(mask_r[b]);
+      end
+      group_base[g+1] = group_base[g] + group_count;
+    end
+  end
+
   // Population count of the masked candidates
   always_ff @(posedge i_clk) begin
-    if (state_r == S_COUNT) begin
-      logic [RANK_W-1:0] total;
-      total = '0;
-      for (int c = 0; c < CANDS; c++) total = total + RANK_W'(mask_r[c]);
-      count_r <= total;
-    end
+    if (state_r == S_COUNT) count_r <= group_base[GROUPS];
   end
 
   // ---------------------------------------------------------------------------

@@ -107,7 +107,8 @@ module dbl_data_tb;
       .o_rsp_data      (rsp_data),
       .o_rsp_last      (rsp_last),
       .o_rsp_done_valid(rsp_done_valid),
-      .o_rsp_done      (rsp_done)
+      .o_rsp_done      (rsp_done),
+      .i_slot_internal ('0)
   );
 
   initial clk = 1'b0;
