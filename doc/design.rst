@@ -905,7 +905,9 @@ drops ``o_apb_pready`` for the access phase and raises it in the cycle after
 cycles after the read therefore gives one to four wait states.
 ``CNT_CONFLICTS`` reads ``i_conflict_count`` from the replacement unit, and
 ``CNT_REFRESHES`` counts ``i_events.refresh``. ``o_refresh_cmd`` pulses in
-the cycle after a ``COMMAND`` write with bit 0 set. ``IRQ_STATUS.KEY_REQUEST``
+the cycle after a ``COMMAND`` write with bit 0 set. ``STATUS.REFRESH_BUSY`` is
+also set while the pulse is high, because the sequencer leaves ``S_IDLE`` only
+in the next cycle and a read can be set up in between. ``IRQ_STATUS.KEY_REQUEST``
 is set in every cycle in which ``i_key_request`` is high, so a clear while
 the request stays high has no effect.
 

@@ -178,6 +178,7 @@ module dbl_csr
   logic    [          31:0]            key_data_r;
   logic                                key_commit_r;
   logic                                refresh_cmd_r;
+  logic                                refresh_busy;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -322,7 +323,7 @@ module dbl_csr
         end
         ADDR_STATUS: begin
           prdata_nxt = {
-            27'd0, walk_busy, i_refresh_busy, i_shadow_committed, i_keys_valid, i_clear_done
+            27'd0, walk_busy, refresh_busy, i_shadow_committed, i_keys_valid, i_clear_done
           };
           pslverr_nxt = i_apb_pwrite;
         end
@@ -485,6 +486,10 @@ module dbl_csr
       refresh_cmd_r <= write_now && (addr == ADDR_COMMAND) && i_apb_pwdata[0];
     end
   end
+
+  // The sequencer leaves idle one cycle after the command pulse, and a STATUS
+  // read can be set up in that cycle. The pulse itself shows the refresh busy.
+  assign refresh_busy = i_refresh_busy || refresh_cmd_r;
 
   always_ff @(posedge i_clk) begin
     if (write_now && in_keys) begin

@@ -770,6 +770,12 @@ module dbl_top
       o_axi_awvalid |-> o_axi_awlen == AXI_LEN_LINE && o_axi_awsize == AXI_SIZE_BEAT)
   else $error("dbl_top: write burst is not one line");
 
+  // STATUS shows the command pulse as busy, so the sequencer must follow it
+  a_refresh_cmd_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refresh_cmd && !refresh_busy |=> refresh_busy)
+  else $error("dbl_top: refresh command pulse did not start a refresh");
+
   // Readies stay low in reset. Registers hold their random start value until
   // the first reset edge, so the check starts at the second.
   a_reset_quiet :
