@@ -743,13 +743,19 @@ module tb;
     lookups_seen.delete();
   endtask
 
-  // Operations name every valid line of the regions in entry order
-  task automatic check_ops(int unsigned regions, string where);
+  // Operations name every valid line of the regions in entry order, starting
+  // with the region that was already being walked
+  task automatic check_ops(int unsigned regions, string where, int unsigned first = REGIONS);
     int unsigned expected;
+    int unsigned order[$];
     bit ok;
     ok = 1;
     expected = 0;
-    for (int r = 0; r < REGIONS; r++) begin
+    if (first < REGIONS) order.push_back(first);
+    for (int r = 0; r < REGIONS; r++) if (r != first) order.push_back(r);
+    foreach (order[i]) begin
+      int unsigned r;
+      r = order[i];
       if (regions[r]) begin
         for (int e = r * REGION_ENTRIES; e < (r + 1) * REGION_ENTRIES; e++) begin
           if (ent_valid[e]) begin
@@ -791,6 +797,8 @@ module tb;
 
   task automatic test_walker();
     int unsigned offset;
+    int unsigned status;
+    bit err;
     reset_dut();
     clear_done = 1'b1;
     for (int e = 0; e < ENTRIES; e++) begin
@@ -813,7 +821,11 @@ module tb;
           "hold while an entry of the region is held");
     apb_write_expect(32'h100 + 16 * 2, 32'h1 << 5, 1, "add a waiting region");
     apb_write_expect(32'h100 + 16 * 2, 32'h1 << 6, 1, "add a region of partition 0");
-    read_check(32'h10);
+
+    // The walk cannot end while the entry is held, so STATUS is read without
+    // waiting for it
+    apb(0, 32'h10, 0, 0, status, err);
+    check(!err && status[4], "WALK_BUSY while an entry of the region is held");
     lock_valid[1] = 1'b0;
     wait_walk_idle();
     check(part_hold == '0, "hold released");
@@ -835,7 +847,7 @@ module tb;
     m_walk_pending = 32'h206;
     wait_walk_idle();
     lookups_seen_order(2, 1, 9);
-    check_ops(32'h206, "regions 2, 1 and 9");
+    check_ops(32'h206, "regions 2, 1 and 9", 2);
     ops_addr.delete();
     ops_dom.delete();
     write_check(32'h100 + 16 * 3, 32'h1 << 9);
