@@ -739,6 +739,7 @@ task test_refresh_outstanding();
   ref_addr_t a;
   ref_addr_t old_lines[$];
   ref_dom_t old_doms[$];
+  bit queued[ref_addr_t];
   ref_req r;
   longint limit;
   int outstanding;
@@ -768,8 +769,12 @@ task test_refresh_outstanding();
     rf_sent.push_back(r);
     send(r);
   end
+  // Every tracker is taken, so these wait in their queues and are admitted
+  // after the refresh, under the new keys. Their lines are left out of the
+  // checks of old lines below.
   for (int i = 0; i < 8; i++) begin
     a = lines[4 * i + 1];
+    queued[a] = 1;
     r = mk(REF_WRITE, a, 8'((4 * i + 1) % 4), rand_line(), rand_partial_be());
     if (a == err_line) r = mk(REF_READ, a, 8'(i % 4));
     if (a == err_line) r.exp_status = ST_MEM_ERR;
@@ -799,6 +804,7 @@ task test_refresh_outstanding();
     begin
       repeat (20) @(posedge vif.clk);
       for (int i = 0; i < 8; i++) begin
+        queued[lines[i + 8]] = 1;
         r = mk(REF_READ, lines[i + 8], 8'(i % 4));
         rf_sent.push_back(r);
         send(r);
@@ -812,14 +818,14 @@ task test_refresh_outstanding();
   // Dirty data reached memory without any Clean-Invalidate
   if (!mem.quiet()) fail("memory transfers outstanding after the refresh ended");
   foreach (shadow[x])
-    if (!mem.write_pending(x) && mem.read_line(x) !== shadow[x])
+    if (!queued.exists(x) && !mem.write_pending(x) && mem.read_line(x) !== shadow[x])
       fail($sformatf("memory at %011h after the refresh differs from the data written", x));
 
   // No old line hits
   mem.rd_latency = 60;
   mem.wr_latency = 60;
   foreach (touched[d, x]) begin
-    if (x == err_line || old_lines.size() >= 200) continue;
+    if (queued.exists(x) || old_lines.size() >= 200) continue;
     old_lines.push_back(x);
     old_doms.push_back(d);
   end
