@@ -92,7 +92,8 @@ The full-size build has 274,502 cells and 464 macros. Its worst slack is
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 216,347 cells and 76 macros. Its worst slack is +37 ps.
+The 128 KB build has 242,623 cells and 78 macros. Its worst slack is
++26 ps.
 The table below gives the figures of each unit from ``make synth-layout``.
 
 .. list-table::
@@ -106,49 +107,49 @@ The table below gives the figures of each unit from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 44,650
-     - 7,632
+     - 47,271
+     - 7,782
      - 10 fakeregfile_64x64
-     - 39
-     - ``u_ingress.u_credit.quota_self_r[9]``
+     - 26
+     - ``u_ingress.u_arb.room_one_r``
    * - ``u_idx``
-     - 4,012
-     - 745
+     - 4,872
+     - 966
      - none
-     - 718
-     - ``u_idx.g_skew[1].u_perm.stage1_r[40]``
+     - 434
+     - ``u_idx.g_skew[0].u_perm.stage1_r[41]``
    * - ``u_tag``
-     - 19,818
-     - 2,358
+     - 36,365
+     - 2,881
      - 24 fakeram7_128x64
-     - 182
+     - 236
      - ``u_tag.d_hit_r``
    * - ``u_repl``
-     - 11,386
-     - 2,806
-     - 4 fakeregfile_128x64
-     - 356
+     - 13,797
+     - 3,345
+     - 6 fakeregfile_128x64
+     - 371
      - ``u_repl.u_draw.gen_count_r[41]``
    * - ``u_mshr``
-     - 72,598
-     - 8,436
+     - 72,116
+     - 8,439
      - 7 fakeregfile_32x46
-     - 37
-     - ``u_mshr.u_trk.u_chain.link_r[46][0]``
+     - 191
+     - ``u_mshr.u_trk.u_wait.wbb_dep_r[18][4]``
    * - ``u_data``
-     - 43,333
-     - 10,895
+     - 43,962
+     - 10,960
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 681
-     - ``u_data.u_cmdq.mem_r[3][0]``
+     - 506
+     - ``u_data.u_rsp.out_data_r[226]``
    * - ``u_csr``
-     - 8,836
-     - 1,991
+     - 10,910
+     - 2,393
      - none
-     - 732
-     - ``u_csr.err_addr_r[3]``
+     - 726
+     - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 11,714
+     - 13,330
      - 
      - 
      - 
@@ -233,6 +234,13 @@ decision uses only registers. The tag stage went from -20 ps (full) and
 gone. The unloaded read-hit path is now ten cycles, the requirements' limit.
 The metadata moved from flops into four banks of macros at 128 KB, which took
 ``u_repl`` from 128,758 cells to 11,386.
+
+The conflict engine added to the tag stage first missed the clock by 207 ps
+at 128 KB, on the count and ranks of its candidate mask, which were formed as
+one running sum over all 24 candidates. The mask is now counted in groups of
+four, and its worst path now has +332 ps. It takes ``u_tag`` at
+128 KB from 19,818 cells to 36,365, mostly for the comparison of the 24
+candidate entries against the entries the 32 trackers hold.
 
 6. Failing Paths
 ================
