@@ -27,8 +27,8 @@ borders. Slack is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 274,502 cells and 464 macros. Its worst slack is
--95 ps. The table below gives the figures of each unit from ``make synth``.
+The full-size build has 309,852 cells and 466 macros. Its worst slack is
+-127 ps. The table below gives the figures of each unit from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -41,49 +41,49 @@ The full-size build has 274,502 cells and 464 macros. Its worst slack is
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 44,737
-     - 7,632
+     - 47,723
+     - 7,782
      - 10 fakeregfile_64x64
-     - 111
-     - ``u_ingress.u_queue.slot_next_r[16][0]``
+     - -8
+     - ``u_ingress.u_arb.room_one_r``
    * - ``u_idx``
-     - 4,182
-     - 761
+     - 5,165
+     - 998
      - none
-     - 724
-     - ``u_idx.g_skew[1].u_perm.stage1_r[4]``
+     - 378
+     - ``u_idx.g_skew[1].u_perm.stage1_r[23]``
    * - ``u_tag``
-     - 22,841
-     - 2,582
+     - 46,761
+     - 3,217
      - 48 fakeram7_2048x39
-     - 9
-     - ``u_tag.u_ram.g_skew[1].g_way[10].u_ram.g_macro.row_r``
+     - 155
+     - ``u_tag.draw_part_r[3]``
    * - ``u_repl``
-     - 16,541
-     - 3,008
-     - 128 fakeregfile_128x64
-     - 217
-     - ``u_repl.u_draw.gen_count_r[41]``
+     - 19,156
+     - 3,553
+     - 130 fakeregfile_128x64
+     - 65
+     - ``u_repl.g_bank[1].u_meta.g_macro.g_row[1].g_col[0].g_128x64.u_macro.ren_in``
    * - ``u_mshr``
-     - 71,604
+     - 72,726
      - 8,572
      - 7 fakeregfile_32x46
-     - -95
-     - ``u_mshr.u_trk.u_wait.wbb_dep_r[3][3]``
+     - -127
+     - ``u_mshr.u_trk.u_chain.link_r[29][3]``
    * - ``u_data``
-     - 93,823
-     - 10,951
+     - 93,632
+     - 11,016
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 340
-     - ``u_data.g_bank[0].g_half[0].u_ram.g_macro.g_row[4].g_col[0].g_256x256.u_macro.addr_in[7]``
+     - 49
+     - ``u_data.g_bank[0].g_half[0].u_ram.g_macro.g_row[6].g_col[0].g_256x256.u_macro.addr_in[7]``
    * - ``u_csr``
-     - 8,730
-     - 1,991
+     - 10,880
+     - 2,397
      - none
-     - 781
-     - ``u_csr.pslverr_r``
+     - 322
+     - ``u_csr.u_walk.scan_r[4]``
    * - ``top``
-     - 12,044
+     - 13,809
      - 
      - 
      - 
@@ -249,8 +249,8 @@ The two-stage tag decision (design description, section 4) removed the path
 from the tag stage's late decision into the tracker retirement state, which
 missed the clock by 242 ps at full size and 139 ps at 128 KB. The tag stage
 now has +9 ps at full size, where its worst path ends at a tag RAM's row
-register, and +182 ps at 128 KB. The table below lists the path that still
-misses the clock in the final runs.
+register, and +182 ps at 128 KB. The table below lists the paths that still
+miss the clock in the final runs of this release.
 
 .. list-table::
    :header-rows: 1
@@ -259,18 +259,20 @@ misses the clock in the final runs.
    * - Path
      - Slack (full, 128 KB)
      - Cause and state
-   * - ``u_mshr.u_trk.phase_r`` through the write-back buffer's new-entry
-       report to ``u_mshr.u_trk.u_wait.wbb_dep_r``
-     - -95, +37
-     - A tracker's phase selects its write-back request, the buffer grants
-       an entry and reports it in the same cycle, and every tracker that
-       allocates in that cycle compares its address with the new entry to
-       form its dependency mask. In the runs of this change the tracker
-       logic of ``dbl_mshr`` moved between +12 ps and -285 ps at full size
-       with changes outside it, because the netlist's buffering differs
-       from run to run. Registering the new-entry report needs the
-       dependency of a decision in the same cycle to be taken from the
-       request instead, which is not done.
+   * - ``u_mshr.r_trk_r`` to ``u_mshr.u_trk.u_chain.link_r``
+     - -127, +191
+     - The chain links of the trackers are written from the tracker that a
+       decision names, through a decode of all 32 trackers. The earlier
+       worst path, a tracker's phase through the write-back buffer's
+       new-entry report into ``u_mshr.u_trk.u_wait.wbb_dep_r``, was at
+       -95 ps in the previous release. The tracker logic of ``dbl_mshr``
+       has moved between +12 ps and -285 ps at full size with changes
+       outside it, because the netlist's buffering differs from run to
+       run. It was not changed in this release.
+   * - ``u_ingress.u_arb.room_one_r``
+     - -8, +26
+     - The response-room check of the arbiter, with the walker's slots and
+       holds added to its grant conditions in this release.
 
 7. Size for Layout
 ==================
