@@ -261,8 +261,9 @@ miss the clock in the final runs of this release.
      - Cause and state
    * - ``u_mshr.r_trk_r`` to ``u_mshr.u_trk.u_chain.link_r``
      - -127, +191
-     - The chain links of the trackers are written from the tracker that a
-       decision names, through a decode of all 32 trackers. The earlier
+     - The path starts at the registered tracker index of the read-beat
+       path and ends at the chain links. It was not analysed in this
+       release. The earlier
        worst path, a tracker's phase through the write-back buffer's
        new-entry report into ``u_mshr.u_trk.u_wait.wbb_dep_r``, was at
        -95 ps in the previous release. The tracker logic of ``dbl_mshr``
