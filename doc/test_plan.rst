@@ -270,21 +270,11 @@ victim_stats  both    Regions of partitions 2 and 3           4,096      2, 7   
 4. Planned Tests
 ================
 
-The tests below wait for features that are not built. Each one is written when
-its feature lands.
+The test below is not written yet.
 
 =============================  =================================================
 Test                           Case
 =============================  =================================================
-partition_shares               Four partitions at 4:2:1:1, shares and p99 latency
-region_reassign_installing     Region reassigned while its partition installs
-relocation_serial              Every relocation predicted by the model
-relocation_miss_in_flight      Relocation moves a tag whose line has a fill in flight
-conflict_eviction              Conflict eviction within the partition, skipping
-                               locked and busy tags (finding R2)
-conflict_rate                  Installs per conflict at 10 and 9 usable ways against
-                               the buckets-and-balls model (``doc/design.rst``,
-                               section 10)
 walker_hot_line                A hot line of the removed region keeps its tracker
                                busy, and the walk still starts (finding S5)
 =============================  =================================================
