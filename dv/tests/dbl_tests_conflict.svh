@@ -255,13 +255,42 @@ endtask
 // Sets S0 and S1 are full with lines of the pair (S0, S1), set T0 has one free
 // way, so a miss X of (T0, S1) breaks the tie to skew 1 and fills S1. A conflict
 // Y of (S0, S1) relocates X's tag to T0 while X's memory read is outstanding.
+function bit in_flight_sets_ready(int s0, int t0, int s1);
+  return model.count_invalid(0, s0) == 0 && model.count_invalid(1, s1) == 1 &&
+         model.count_invalid(0, t0) == 1;
+endfunction
+
+// Installs elsewhere draw victims in these sets, so the shape is restored
+// whenever the search finds it broken
+task shape_in_flight_sets(ref_dom_t dom, int s0, int t0, int s1, int u1);
+  ref_addr_t lines[$];
+  for (int round = 0; round < 8 && !in_flight_sets_ready(s0, t0, s1); round++) begin
+    // S0 and S1 full, T0 and U1 full
+    for (int n = 0; n < 4 * WAYS && free_ways(model, dom, pair_addr(dom, s0, s1)) > 0; n++)
+      check_write(pair_addr(dom, s0, s1), dom, rand_line());
+    for (int n = 0; n < 4 * WAYS && free_ways(model, dom, pair_addr(dom, t0, u1)) > 0; n++)
+      check_write(pair_addr(dom, t0, u1), dom, rand_line());
+
+    // One way free in T0 and in S1
+    lines.delete();
+    for (int w = 0; w < WAYS; w++)
+      if (model.tag_valid[0][t0][w]) lines.push_back(model.tag_addr[0][t0][w]);
+    if (model.count_invalid(0, t0) == 0)
+      check_serial(mk(REF_CLEAN_INV, lines[$urandom_range(lines.size() - 1)], dom));
+    lines.delete();
+    for (int w = 0; w < WAYS; w++)
+      if (model.tag_valid[1][s1][w]) lines.push_back(model.tag_addr[1][s1][w]);
+    if (model.count_invalid(1, s1) == 0)
+      check_serial(mk(REF_CLEAN_INV, lines[$urandom_range(lines.size() - 1)], dom));
+  end
+endtask
+
 task test_relocation_miss_in_flight();
   ref_dom_t doms[$];
   ref_dom_t dom;
   ref_addr_t x;
   ref_addr_t y;
   ref_addr_t b;
-  ref_addr_t lines[$];
   ref_model copy;
   ref_pred px;
   ref_pred py;
@@ -274,6 +303,10 @@ task test_relocation_miss_in_flight();
   int sets[$];
   int rounds;
   int found;
+  int tries;
+  int reshaped;
+  int to_skew1;
+  int conflicts;
   longint limit;
   bring_up();
   dom = 8'd0;
@@ -289,33 +322,31 @@ task test_relocation_miss_in_flight();
     pick_sets(2, sets);
     s1 = sets[0];
     u1 = sets[1];
-
-    // S0 and S1 full, T0 and U1 full
-    for (int n = 0; n < 4 * WAYS && free_ways(model, dom, pair_addr(dom, s0, s1)) > 0; n++)
-      check_write(pair_addr(dom, s0, s1), dom, rand_line());
-    for (int n = 0; n < 4 * WAYS && free_ways(model, dom, pair_addr(dom, t0, u1)) > 0; n++)
-      check_write(pair_addr(dom, t0, u1), dom, rand_line());
-
-    // One way free in T0 and in S1
-    lines.delete();
-    for (int w = 0; w < WAYS; w++) if (model.tag_valid[0][t0][w]) lines.push_back(model.tag_addr[0][t0][w]);
-    if (model.count_invalid(0, t0) == 0) check_serial(mk(REF_CLEAN_INV, lines[$urandom_range(lines.size() - 1)], dom));
-    lines.delete();
-    for (int w = 0; w < WAYS; w++) if (model.tag_valid[1][s1][w]) lines.push_back(model.tag_addr[1][s1][w]);
-    if (model.count_invalid(1, s1) == 0) check_serial(mk(REF_CLEAN_INV, lines[$urandom_range(lines.size() - 1)], dom));
-
-    // Generator moved on by installs elsewhere until Y's attempt picks X
     x = pair_addr(dom, t0, s1);
     y = pair_addr(dom, s0, s1);
+
+    // Generator moved on by installs elsewhere until Y's attempt picks X
     found = 0;
-    for (int n = 0; n < 400 && !found; n++) begin
+    reshaped = 0;
+    to_skew1 = 0;
+    conflicts = 0;
+    for (tries = 0; tries < 2000 && !found; tries++) begin
+      if (!in_flight_sets_ready(s0, t0, s1)) begin
+        shape_in_flight_sets(dom, s0, t0, s1, u1);
+        reshaped++;
+        if (!in_flight_sets_ready(s0, t0, s1)) continue;
+      end
       copy = new model;
       px = copy.predict(mk(REF_READ, x, dom));
       copy.hold_entry(px.entry, 1);
       py = copy.predict(mk(REF_READ, y, dom));
+      if (px.install && px.skew == 1) to_skew1++;
+      if (px.install && px.skew == 1 && py.conflict) conflicts++;
       if (px.install && px.skew == 1 && py.relocated && py.reloc_addr == x) found = 1;
       else filler_write(dom, '{s0, t0}, '{s1, u1});
     end
+    $display("round %0d: %0d tries, sets shaped %0d times, X to skew 1 in %0d, Y a conflict in %0d",
+             round, tries, reshaped, to_skew1, conflicts);
     if (!found) begin
       fail("generator never picked the tag in flight");
       finish_test();
@@ -340,7 +371,10 @@ task test_relocation_miss_in_flight();
     mem.rd_latency = 20;
 
     // X hits at its new place with its own data
-    check_read(x, dom);
+    rx = mk(REF_READ, x, dom);
+    check_serial(rx);
+    if (!rx.pred.hit || rx.pred.skew != 0 || rx.pred.set != t0)
+      fail("model does not hold the relocated line at its new place");
     check_read(y, dom);
     for (int w = 0; w < WAYS; w++) begin
       b = model.tag_addr[0][s0][w];
@@ -448,16 +482,52 @@ endtask
 // R7: one-region partition whose entry is held (formal size)
 // -----------------------------------------------------------------------------
 
-function bit part_tag_in_sets(int region, int set0, int set1);
+// Tag of one of the two sets that a relocation could move, or that holds an
+// entry of the region, so the conflict would not end uncached
+function bit dead_end_breaker(int set0, int set1, int region, output ref_addr_t a,
+                              output ref_dom_t d);
   int i;
+  int j;
   for (int s = 0; s < 2; s++) begin
     i = (s == 0) ? set0 : set1;
-    for (int w = 0; w < WAYS; w++)
-      if (model.tag_valid[s][i][w] && model.tag_fptr[s][i][w] / (ENTRIES / 16) == region)
+    for (int w = 0; w < model.usable_ways; w++) begin
+      if (!model.tag_valid[s][i][w]) continue;
+      a = model.tag_addr[s][i][w];
+      d = model.tag_dom[s][i][w];
+      j = model.set_index(1 - s, d, a);
+      if (model.count_invalid(1 - s, j) > 0 ||
+          model.tag_fptr[s][i][w] / (ENTRIES / 16) == region)
         return 1;
+    end
   end
   return 0;
 endfunction
+
+// Fills both sets of the line with domain 0 lines of the same two sets, so
+// every relocation attempt finds its other set full and no tag is a candidate
+task shape_dead_end(ref_dom_t dom, ref_addr_t a, int region);
+  ref_model copy;
+  ref_pred p;
+  ref_addr_t b;
+  ref_dom_t d;
+  int set0;
+  int set1;
+  set0 = model.set_index(0, dom, a);
+  set1 = model.set_index(1, dom, a);
+  for (int n = 0; n < 40 * WAYS; n++) begin
+    copy = new model;
+    p = copy.predict(mk(REF_READ, a, dom));
+    if (p.conflict && p.uncached && !p.relocated) return;
+    if (!sets_full(model, dom, a))
+      check_write(same_sets_addr(8'd0, set0, set1), 8'd0, rand_line());
+    else if (dead_end_breaker(set0, set1, region, b, d))
+      check_serial(mk(REF_CLEAN_INV, b, d));
+    else
+      break;
+  end
+  fail("stimulus: sets never reached a conflict without relocation or candidate");
+  finish_test();
+endtask
 
 task test_conflict_locked();
   ref_dom_t doms[$];
@@ -468,8 +538,6 @@ task test_conflict_locked();
   ref_req locked[$];
   ref_req r;
   int region;
-  int set0;
-  int set1;
   int uncached_conflicts;
   longint limit;
   bring_up();
@@ -525,16 +593,15 @@ task test_conflict_locked();
     // A conflict whose tags all lie outside the partition is served uncached
     do a = fresh_addr(dom);
     while (model.set_index(rx.pred.skew, dom, a) == rx.pred.set);
-    set0 = model.set_index(0, dom, a);
-    set1 = model.set_index(1, dom, a);
-    for (int n = 0; n < 8 * WAYS && !sets_full(model, dom, a); n++)
-      check_write(same_sets_addr(8'd0, set0, set1), 8'd0, rand_line());
-    if (sets_full(model, dom, a) && !part_tag_in_sets(region, set0, set1)) begin
-      r = mk(REF_READ, a, dom);
-      check_serial(r);
-      if (!r.pred.conflict || !r.pred.uncached) fail("model did not predict an uncached conflict");
-      uncached_conflicts++;
-    end
+    shape_dead_end(dom, a, region);
+    r = mk(REF_READ, a, dom);
+    check_serial(r);
+    if (!r.pred.conflict || !r.pred.uncached || r.pred.relocated)
+      fail("model did not predict an uncached conflict");
+    if (r.pred.outputs != model.reloc_attempts)
+      fail($sformatf("uncached conflict took %0d generator outputs, expected one per attempt (%0d)",
+                     r.pred.outputs, model.reloc_attempts));
+    uncached_conflicts++;
 
     check_read(x, dom);
     for (int i = 0; i < 8; i++) fill_one(8'd0);
