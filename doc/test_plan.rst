@@ -113,7 +113,7 @@ conflict_eviction          Conflict choice skips the tag of a fill in         5.
 conflict_locked            One-region partition with its entry held: four     5.4, 5.6
                            locked draws then uncached within a bound, and a
                            conflict without candidates served uncached
-                           (finding R7)
+                           after every relocation attempt fails (finding R7)
 mode_change_concurrent     Usable ways, tie-break and relocation changed      7.1
                            under concurrent traffic, data checked
 conflict_rate              Installs per conflict at 10 and 9 usable ways,     5.7
@@ -127,6 +127,12 @@ walk_reset                 Region removed in the first cycle after reset,     8.
                            from random RAMs and over dirty lines lost in the
                            reset (finding R5), reset in the middle of a walk
                            with an APB read in the first cycle after it
+walker_hot_line            Region removed under a hot line whose read is      8.4
+                           outstanding: new requests of the partition wait
+                           for the read, another partition is admitted, the
+                           walk ends while the line is still read, and the
+                           line and the region's lines are read again from
+                           memory (finding S5)
 region_reassign            Regions moved between two partitions under         8.4
                            random traffic, every install in a region its
                            partition owned, data and memory checked
@@ -209,9 +215,11 @@ partition's p99 alone by at most 4 cycles. Alone, a source keeps the whole
 room and eight requests outstanding, so its queue is never empty either. A
 run in which any queue held no request in more than 10% of the window is a
 stimulus failure. ``r11_reloc_isolation`` runs the same sources with
-partition 3 sending read misses over its 13 filled regions at 9 usable ways
-and three relocation attempts, and it reports the conflicts and relocations
-of the window.
+partition 3 missing at 9 usable ways with three relocation attempts. Its 13
+regions are filled first, and its misses then index four sets of each skew,
+because random misses at that load almost never find both sets full. At
+least half of the misses in the window must be conflict events, and the test
+reports the conflicts and relocations of the window.
 
 3. Placement Statistics
 =======================
@@ -266,19 +274,3 @@ victim_stats  full    Partition 2, 768 bins of 8 entries      4,096      767    
 victim_stats  full    Partition 3, 512 bins of 32 entries     4,096      511    2.00e-3  607.88
 victim_stats  both    Regions of partitions 2 and 3           4,096      2, 7   2.00e-3  12.43, 22.60
 ============  ======  ======================================  =========  =====  =======  ============
-
-4. Planned Tests
-================
-
-The test below is not written yet.
-
-=============================  =================================================
-Test                           Case
-=============================  =================================================
-walker_hot_line                A hot line of the removed region keeps its tracker
-                               busy, and the walk still starts (finding S5)
-=============================  =================================================
-
-The walker rule that finding S5 needs is fixed now: when a region leaves a
-bitmap, admission of new requests of that partition pauses until no tracker
-holds an entry of the region, and the walk starts then.

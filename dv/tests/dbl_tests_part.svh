@@ -33,7 +33,15 @@ localparam int SHARE_WARMUP = 2000;
 // An install may reach the install engine this many cycles after its draw
 localparam int DRAW_TO_INSTALL_SLACK = 16;
 
+// Sets of each skew that the misses of r11_reloc_isolation index
+localparam int R11_HOT_SETS = 4;
+
+// At least this share of the missing partition's misses must be conflicts
+localparam int R11_CONFLICT_MIN_PCT = 50;
+
 bit        share_stop;
+int        share_hot0   [$];
+int        share_hot1   [$];
 bit        share_window;
 ref_req    share_open   [4][$];
 ref_req    share_sent   [4][$];
@@ -789,8 +797,13 @@ task test_domain_move();
   part_max(1, 1);
   for (int round = 0; round < 10; round++) begin
     set_memory((round % 2) ? 150 : 80);
+    // Domain 2 may reach a line before domain 1 does, so domain 1 is made
+    // the owner whose writes the data checks follow
     addrs.delete();
-    for (int i = 0; i < 3; i++) addrs.push_back(rand_addr());
+    for (int i = 0; i < 3; i++) begin
+      addrs.push_back(rand_addr());
+      owner[addrs[i]] = 8'd1;
+    end
     send(mk(REF_READ, rand_addr(), 8'd1));
     prior.delete();
     for (int i = 0; i < 10; i++) begin
@@ -828,6 +841,12 @@ task share_setup(logic [15:0] bitmaps[4]);
   for (int p = 0; p < 4; p++) set_domain_part(share_dom(p), p);
 endtask
 
+// New line, within the hot sets when they are set
+function ref_addr_t share_miss_addr(ref_dom_t dom);
+  if (share_hot0.size() == 0) return rand_addr();
+  return addr_in_sets(dom, share_hot0[$urandom_range(share_hot0.size() - 1)], share_hot1);
+endfunction
+
 // Closed-loop source: a new request as soon as one of its own is answered
 task share_source(int part, int depth, bit miss);
   ref_req r;
@@ -835,7 +854,7 @@ task share_source(int part, int depth, bit miss);
     for (int i = share_open[part].size() - 1; i >= 0; i--)
       if (share_open[part][i].done) share_open[part].delete(i);
     if (share_open[part].size() < depth) begin
-      if (miss) r = mk(REF_READ, rand_addr(), share_dom(part));
+      if (miss) r = mk(REF_READ, share_miss_addr(share_dom(part)), share_dom(part));
       else r = mk(REF_READ, share_lines[part][$urandom_range(share_lines[part].size() - 1)],
                   share_dom(part));
       share_open[part].push_back(r);
@@ -1015,6 +1034,7 @@ task test_r11_reloc_isolation();
   logic [31:0] conflicts[2];
   logic [31:0] attempts[2];
   logic [31:0] moved[2];
+  logic [31:0] misses[2];
   bitmaps = '{16'h0001, 16'h0002, 16'h0004, 16'hFFF8};
   bring_up();
   share_setup(bitmaps);
@@ -1034,23 +1054,37 @@ task test_r11_reloc_isolation();
   wait_idle(800000);
   share_alone(hitters, cycles / 4, alone);
 
+  // Random misses at this load almost never fill both sets, so the misses
+  // index a few sets of each skew, where every miss conflicts and relocation
+  // runs out of free ways
+  pick_sets(R11_HOT_SETS, share_hot0);
+  pick_sets(R11_HOT_SETS, share_hot1);
   apb_read(REG_CNT_CONFLICTS, conflicts[0]);
   apb_read(R11_CNT_ATTEMPTS, attempts[0]);
   apb_read(R11_CNT_SUCCESS, moved[0]);
+  apb_read(REG_CNT_MISSES, misses[0]);
   foreach (depth[p]) begin
     active[p] = 1;
     miss[p] = !hitters[p];
     depth[p] = hitters[p] ? RSP_ROOM / 2 * SHARE_WEIGHT[p] / 8 + SHARE_QUEUED : 16;
   end
   share_run(active, miss, depth, cycles, share, p99, busy);
+  share_hot0.delete();
+  share_hot1.delete();
   apb_read(REG_CNT_CONFLICTS, conflicts[1]);
   apb_read(R11_CNT_ATTEMPTS, attempts[1]);
   apb_read(R11_CNT_SUCCESS, moved[1]);
+  apb_read(REG_CNT_MISSES, misses[1]);
+  $display("METRIC r11_misses %0d", misses[1] - misses[0]);
   $display("METRIC r11_conflicts %0d", conflicts[1] - conflicts[0]);
   $display("METRIC r11_reloc_attempts %0d", attempts[1] - attempts[0]);
   $display("METRIC r11_reloc_success %0d", moved[1] - moved[0]);
   $display("METRIC r11_miss_share %0.4f", share[3]);
   if (conflicts[1] == conflicts[0]) fail("stimulus: no conflict while partition 3 was missing");
+  else if (100 * (conflicts[1] - conflicts[0]) < R11_CONFLICT_MIN_PCT * (misses[1] - misses[0]))
+    fail($sformatf("stimulus: %0d conflicts in %0d misses, at least %0d%% wanted",
+                   conflicts[1] - conflicts[0], misses[1] - misses[0], R11_CONFLICT_MIN_PCT));
+  if (attempts[1] == attempts[0]) fail("stimulus: no relocation attempt while partition 3 was missing");
   for (int p = 0; p < 3; p++) begin
     $display("partition %0d: p99 %0d cycles beside the missing partition, %0d alone, share %0.4f",
              p, p99[p], alone[p], share[p]);
@@ -1061,6 +1095,240 @@ task test_r11_reloc_isolation();
       fail($sformatf("partition %0d p99 hit latency %0d cycles beside conflicting misses, %0d alone",
                      p, p99[p], alone[p]));
   end
+endtask
+
+// -----------------------------------------------------------------------------
+// S5: region removed under a hot line whose fill is outstanding
+// -----------------------------------------------------------------------------
+
+// The hot line's read is held long enough for its waiters to queue up and for
+// the removal to land before the read returns
+localparam int HOT_READ_LATENCY = 600;
+localparam int HOT_DEPTH        = (TRACKERS < 8) ? 2 : 8;
+localparam int HOT_OTHER_DEPTH  = (TRACKERS < 8) ? 1 : 2;
+localparam int HOT_TAIL         = 200;
+
+// Admission may still grant in the cycles that sample the APB write
+localparam int HOT_GRANT_SLACK = 2;
+
+bit        hot_stop;
+bit        hot_watch_on;
+ref_req    hot_sent [2][$];
+longint    hot_adm  [2][$];
+
+// New requests of partitions 0 and 1 at the admission grant
+task hot_adm_watch();
+  forever begin
+    @(posedge vif.clk);
+    if (!vif.rst_n || !vif.adm_fire || vif.adm_replay) continue;
+    if (int'(vif.adm_part) < 2) hot_adm[int'(vif.adm_part)].push_back(vif.cycle);
+  end
+endtask
+
+// Closed-loop reads of clean lines, each expected to return memory's data
+task hot_source(ref_addr_t lines[$], ref_dom_t dom, int depth, int index);
+  ref_req r;
+  ref_req open[$];
+  while (!hot_stop) begin
+    for (int i = open.size() - 1; i >= 0; i--) if (open[i].done) open.delete(i);
+    if (open.size() < depth) begin
+      r = mk(REF_READ, lines[$urandom_range(lines.size() - 1)], dom);
+      r.exp_check = CHECK_EXACT;
+      r.exp_data = model.mem_line(r.addr);
+      open.push_back(r);
+      hot_sent[index].push_back(r);
+      issue_expected(r);
+    end else begin
+      @(posedge vif.clk);
+    end
+  end
+endtask
+
+function int hot_count(int part, longint first, longint last);
+  int c;
+  c = 0;
+  foreach (hot_adm[part][i]) if (hot_adm[part][i] > first && hot_adm[part][i] <= last) c++;
+  return c;
+endfunction
+
+task test_walker_hot_line();
+  ref_pred p;
+  ref_req rx;
+  ref_req again;
+  ref_req walk;
+  ref_req queued[$];
+  ref_addr_t x;
+  ref_addr_t hot[$];
+  ref_addr_t others[$];
+  ref_addr_t addrs[$];
+  ref_dom_t doms[$];
+  ref_addr_t rest[$];
+  ref_dom_t rest_doms[$];
+  logic [31:0] status;
+  int region;
+  int entry;
+  int dirty;
+  int waiters;
+  int prior;
+  longint removed;
+  longint rlast;
+  longint walked;
+  longint limit;
+  bring_up();
+  dbl_stats_pkg::clear_logs();
+  dbl_stats_pkg::logging = 1;
+  set_memory(40);
+  set_regions(0, 16'h00FF);
+  set_regions(1, 16'hFF00);
+  set_domain_part(2, 1);
+  start_axi_watch();
+  if (!hot_watch_on) begin
+    hot_watch_on = 1;
+    fork
+      hot_adm_watch();
+    join_none
+  end
+
+  // Clean lines of partition 1 for the bystander reads, those still held
+  for (int i = 0; i < ((ENTRIES < 64) ? 4 : 16); i++) begin
+    again = mk(REF_READ, fresh_addr(8'd2), 8'd2);
+    serial_entry(again);
+    rest.push_back(again.addr);
+  end
+  foreach (rest[i]) if (model.holds(8'd2, rest[i])) others.push_back(rest[i]);
+  if (others.size() == 0) fail("stimulus: partition 1 holds none of its lines");
+
+  // Dirty lines of partition 0 until the next draw of domain 1 lands in a
+  // region that holds a dirty line in another entry, where the build has one
+  fill_lines(8'd1, (ENTRIES < 64) ? 6 : 200);
+  for (int n = 0; n < 400; n++) begin
+    entry = next_draw_entry(8'd1);
+    region = region_of(entry);
+    region_lines(region, addrs, doms, dirty);
+    if (ENTRIES / 16 == 1 || dirty > int'(model.ent_valid[entry] && model.ent_dirty[entry]))
+      break;
+    serial_entry(mk(REF_WRITE, fresh_addr(8'd1), 8'd1, rand_line()));
+  end
+  if (ENTRIES / 16 > 1 && dirty <= int'(model.ent_valid[entry] && model.ent_dirty[entry]))
+    fail("stimulus: the region of the hot line holds no other dirty line");
+
+  // Hot line X missing into the region, its waiters merged behind the read
+  prior = dbl_stats_pkg::install_log.size();
+  start_batch();
+  mem.rd_latency = HOT_READ_LATENCY;
+  x = fresh_addr(8'd1);
+  rx = mk(REF_READ, x, 8'd1);
+  issue(rx);
+  if (!rx.pred.install || region_of(rx.pred.entry) != region)
+    fail($sformatf("model installs the hot line into entry %0d, outside region %0d",
+                   rx.pred.entry, region));
+  region_lines(region, addrs, doms, dirty);
+  limit = vif.cycle + 400;
+  while (count_reads(x) == 0 && vif.cycle < limit) @(posedge vif.clk);
+  if (count_reads(x) == 0) fail("no memory read of the hot line");
+
+  hot.push_back(x);
+  foreach (hot_sent[k]) hot_sent[k].delete();
+  foreach (hot_adm[k]) hot_adm[k].delete();
+  hot_stop = 0;
+  fork
+    hot_source(hot, 8'd1, HOT_DEPTH, 0);
+    hot_source(others, 8'd2, HOT_OTHER_DEPTH, 1);
+  join_none
+  limit = vif.cycle + 400;
+  do begin
+    @(posedge vif.clk);
+    waiters = 0;
+    foreach (hot_sent[0][i])
+      if (hot_sent[0][i].seq != 0 && adm_cycle.exists(hot_sent[0][i].seq) && !hot_sent[0][i].done)
+        waiters++;
+  end while (waiters < HOT_DEPTH && vif.cycle < limit);
+  if (waiters == 0) fail("stimulus: no request waits on the hot line when its region is removed");
+  if (rlast_at.exists(x)) fail("stimulus: the hot line's read returned before the removal");
+
+  // Region removed, then the walk must start while the line stays hot. The
+  // waiters are all admitted by now, so a read of the line and a
+  // Clean-Invalidate of a line not held are sent to be held in the queue.
+  p = new();
+  remove_regions(0, 16'h1 << region, p);
+  removed = vif.cycle;
+  queued.delete();
+  queued.push_back(mk(REF_READ, x, 8'd1));
+  queued[0].exp_check = CHECK_EXACT;
+  queued[0].exp_data = model.mem_line(x);
+  issue_expected(queued[0]);
+  queued.push_back(mk(REF_CLEAN_INV, fresh_addr(8'd1), 8'd1));
+  issue(queued[1]);
+  limit = removed + HOT_READ_LATENCY + 40 * (ENTRIES / 16) + 4000;
+  do apb_read(REG_STATUS, status);
+  while (status[STATUS_WALK_BUSY] && vif.cycle < limit);
+  walked = vif.cycle;
+  if (status[STATUS_WALK_BUSY])
+    fail($sformatf("walk of region %0d not finished %0d cycles after its removal, hot line %011h",
+                   region, walked - removed, x));
+  repeat (HOT_TAIL) @(posedge vif.clk);
+  hot_stop = 1;
+  wait_idle(100000);
+  mem.rd_latency = 40;
+
+  // Admission of partition 0 paused until the hot line's read returned
+  rlast = rlast_at.exists(x) ? rlast_at[x] : walked;
+  $display("hot line %011h in region %0d: %0d waiters, removed at %0d, read returned at %0d, walk ended by %0d",
+           x, region, waiters, removed, rlast, walked);
+  $display("METRIC hot_walk_cycles %0d", walked - removed);
+  $display("METRIC hot_admitted_p0_paused %0d", hot_count(0, removed + HOT_GRANT_SLACK, rlast));
+  $display("METRIC hot_admitted_p1_paused %0d", hot_count(1, removed, rlast));
+  foreach (queued[i])
+    if (queued[i].seq == 0 || queued[i].accept_cycle >= rlast)
+      fail("stimulus: a request of partition 0 was accepted only after the hot line's read returned");
+  if (hot_count(0, removed + HOT_GRANT_SLACK, rlast) != 0)
+    fail($sformatf("%0d new requests of partition 0 admitted after the removal while the hot line's tracker held the region",
+                   hot_count(0, removed + HOT_GRANT_SLACK, rlast)));
+  if (hot_count(1, removed, rlast) == 0)
+    fail("partition 1 was not admitted while partition 0 paused");
+  if (hot_count(0, rlast, walked + HOT_TAIL) == 0)
+    fail("admission of partition 0 did not resume after the walk started");
+
+  // The walk removed the hot line, so exactly one more install read it again
+  walk = mk(REF_CLEAN_INV, '0, '0);
+  walk.pred = p;
+  review_batch.push_back(walk);
+  again = mk(REF_READ, x, 8'd1);
+  again.pred = model.predict(again);
+  review_batch.push_back(again);
+  if (!again.pred.install) fail("model did not install the hot line again after the walk");
+
+  finish_batch();
+  if (dbl_stats_pkg::install_log.size() != prior + 2) begin
+    fail($sformatf("%0d install commands around the walk, expected 2",
+                   dbl_stats_pkg::install_log.size() - prior));
+    for (int i = prior; i < dbl_stats_pkg::install_log.size(); i++)
+      $display("  install of %011h domain %0d into entry %0d", dbl_stats_pkg::install_log[i].addr,
+               dbl_stats_pkg::install_log[i].dom, dbl_stats_pkg::install_log[i].fptr);
+  end else begin
+    if (dbl_stats_pkg::install_log[prior].fptr != rx.pred.entry)
+      fail($sformatf("hot line installed into entry %0d, model draws %0d",
+                     dbl_stats_pkg::install_log[prior].fptr, rx.pred.entry));
+    if (dbl_stats_pkg::install_log[prior + 1].fptr != again.pred.entry)
+      fail($sformatf("hot line installed again into entry %0d, model draws %0d",
+                     dbl_stats_pkg::install_log[prior + 1].fptr, again.pred.entry));
+  end
+  check_counters();
+
+  // Lines of the walked region read from memory, the hot line hits
+  rest.delete();
+  rest_doms.delete();
+  foreach (addrs[i]) begin
+    if (addrs[i] == x && doms[i] == 8'd1) continue;
+    rest.push_back(addrs[i]);
+    rest_doms.push_back(doms[i]);
+  end
+  reread_walked(rest, rest_doms);
+  again = mk(REF_READ, x, 8'd1);
+  serial_entry(again);
+  if (!again.pred.hit) fail("model misses the hot line after its install");
+  compare_memory();
+  check_counters();
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1169,6 +1437,7 @@ task automatic run_part_test(string name, output bit found);
     "domain_move":                test_domain_move();
     "partition_shares":           test_partition_shares();
     "r11_reloc_isolation":        test_r11_reloc_isolation();
+    "walker_hot_line":            test_walker_hot_line();
     "part_victim_stats":          test_part_victim_stats();
     default:                      found = 0;
   endcase
