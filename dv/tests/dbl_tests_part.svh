@@ -1028,6 +1028,8 @@ task test_r11_reloc_isolation();
   int cycles;
   int fill;
   longint alone[4];
+  longint base[4];
+  longint still[4];
   longint p99[4];
   real share[4];
   real busy[4];
@@ -1054,20 +1056,44 @@ task test_r11_reloc_isolation();
   wait_idle(800000);
   share_alone(hitters, cycles / 4, alone);
 
+  // Baseline with the loaded run's sources and partition 3 idle. The three
+  // sources then fill the response room, so its queues may run empty.
+  foreach (depth[p]) begin
+    active[p] = hitters[p];
+    miss[p] = 0;
+    depth[p] = RSP_ROOM / 2 * SHARE_WEIGHT[p] / 8 + SHARE_QUEUED;
+  end
+  share_run(active, miss, depth, cycles, share, base, busy);
+  for (int p = 0; p < 3; p++) begin
+    $display("partition %0d with partition 3 idle: p99 %0d cycles, share %0.4f, queue busy %0.1f%%",
+             p, base[p], share[p], busy[p]);
+  end
+
   // Random misses at this load almost never fill both sets, so the misses
   // index a few sets of each skew, where every miss conflicts and relocation
   // runs out of free ways
   pick_sets(R11_HOT_SETS, share_hot0);
   pick_sets(R11_HOT_SETS, share_hot1);
-  apb_read(REG_CNT_CONFLICTS, conflicts[0]);
-  apb_read(R11_CNT_ATTEMPTS, attempts[0]);
-  apb_read(R11_CNT_SUCCESS, moved[0]);
-  apb_read(REG_CNT_MISSES, misses[0]);
   foreach (depth[p]) begin
     active[p] = 1;
     miss[p] = !hitters[p];
     depth[p] = hitters[p] ? RSP_ROOM / 2 * SHARE_WEIGHT[p] / 8 + SHARE_QUEUED : 16;
   end
+
+  // The same misses with relocation off hold the same response room
+  apb_write(REG_MODE, 32'h0000_0009);
+  model.reloc_attempts = 0;
+  share_run(active, miss, depth, cycles, share, still, busy);
+  for (int p = 0; p < 4; p++)
+    $display("partition %0d with relocation off: p99 %0d cycles, share %0.4f, queue busy %0.1f%%",
+             p, still[p], share[p], busy[p]);
+  apb_write(REG_MODE, 32'h0000_0039);
+  model.reloc_attempts = 3;
+
+  apb_read(REG_CNT_CONFLICTS, conflicts[0]);
+  apb_read(R11_CNT_ATTEMPTS, attempts[0]);
+  apb_read(R11_CNT_SUCCESS, moved[0]);
+  apb_read(REG_CNT_MISSES, misses[0]);
   share_run(active, miss, depth, cycles, share, p99, busy);
   share_hot0.delete();
   share_hot1.delete();
@@ -1086,14 +1112,25 @@ task test_r11_reloc_isolation();
                    conflicts[1] - conflicts[0], misses[1] - misses[0], R11_CONFLICT_MIN_PCT));
   if (attempts[1] == attempts[0]) fail("stimulus: no relocation attempt while partition 3 was missing");
   for (int p = 0; p < 3; p++) begin
-    $display("partition %0d: p99 %0d cycles beside the missing partition, %0d alone, share %0.4f",
-             p, p99[p], alone[p], share[p]);
+    $display("partition %0d: p99 %0d cycles beside the missing partition, %0d without relocation, %0d with it idle, %0d alone, share %0.4f",
+             p, p99[p], still[p], base[p], alone[p], share[p]);
     $display("METRIC r11_p%0d_p99_alone %0d", p, alone[p]);
+    $display("METRIC r11_p%0d_p99_idle %0d", p, base[p]);
+    $display("METRIC r11_p%0d_p99_no_reloc %0d", p, still[p]);
     $display("METRIC r11_p%0d_p99_loaded %0d", p, p99[p]);
-    if (alone[p] < 0 || p99[p] < 0) fail($sformatf("partition %0d: no latencies measured", p));
-    else if (p99[p] > alone[p] + ISOLATION_SLACK)
+    if (alone[p] < 0 || base[p] < 0 || still[p] < 0 || p99[p] < 0) begin
+      fail($sformatf("partition %0d: no latencies measured", p));
+      continue;
+    end
+    if (p99[p] > alone[p] + ISOLATION_SLACK)
       fail($sformatf("partition %0d p99 hit latency %0d cycles beside conflicting misses, %0d alone",
                      p, p99[p], alone[p]));
+    if (p99[p] > base[p] + ISOLATION_SLACK)
+      fail($sformatf("partition %0d p99 hit latency %0d cycles beside conflicting misses, %0d with partition 3 idle",
+                     p, p99[p], base[p]));
+    if (p99[p] > still[p] + ISOLATION_SLACK)
+      fail($sformatf("partition %0d p99 hit latency %0d cycles beside relocating misses, %0d with relocation off",
+                     p, p99[p], still[p]));
   end
 endtask
 
