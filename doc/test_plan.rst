@@ -150,7 +150,9 @@ part_victim_stats          Victims of partitions of 4 and 8 regions, left     5.
 partition_shares           Four saturating partitions at 4:2:1:1, share of    8.1
                            response beats and p99 hit latency
 r11_reloc_isolation        Hit p99 of three partitions beside one missing at  8, 5.7
-                           9 usable ways with relocation on (finding R11)
+                           9 usable ways with relocation on, against each
+                           alone, with the fourth idle and with relocation
+                           off (finding R11)
 refresh_command            Refresh by command, every walk write-back          6.4
                            predicted, a write-back error during the walk,
                            old lines miss, placements and victims under the
@@ -180,6 +182,8 @@ reg_counters               Every counter against the scoreboard after a       7
 reg_irq                    Set, mask, enable and clear of each cause          7.1
 reg_header                 ``sw/dbl_regs.h`` offsets and fields against the   7
                            map
+random_all_features        Every feature at once under random traffic, data,  3 to 9
+                           isolation, order and memory checked
 =========================  =================================================  ==========
 
 The write-back buffer tests hold write responses in the memory model and
@@ -219,7 +223,30 @@ partition 3 missing at 9 usable ways with three relocation attempts. Its 13
 regions are filled first, and its misses then index four sets of each skew,
 because random misses at that load almost never find both sets full. At
 least half of the misses in the window must be conflict events, and the test
-reports the conflicts and relocations of the window.
+reports the conflicts and relocations of the window. Because the loaded
+sources keep fewer requests outstanding than a source alone, the same three
+sources also run with partition 3 idle, and again beside the same misses with
+relocation off. Each p99 beside the relocating misses may exceed either
+figure by at most 4 cycles. With partition 3 idle the three sources fill the
+response room, so that figure is no tighter than the one alone, while the run
+with relocation off holds the same room and differs only in relocation.
+
+``random_all_features`` runs four domains in three partitions (domains 0 and 1
+share partition 0) on a small pool of lines with reads, writes, stashes,
+Clean-Invalidates and malformed requests, while the response port and every
+AXI channel are backpressured. Under the traffic, usable ways are lowered and
+raised with 1 to 3 relocation attempts, a region moves to another partition
+through the walker, a key refresh is commanded, and the slice is reset with
+requests in flight. A read held on the port from the first cycle after the
+reset must be accepted in the first ready cycle, and the partitions are set
+up again while traffic runs. A few lines fail every memory read and a few
+every memory write. Well-formed requests to them may be answered MEM_ERR,
+their owner's copy follows the responses in order, and a line whose writes
+fail is written full-line only and left out of the final memory compare. In
+the 128 KB build each domain also owns lines that index two sets of each
+skew, more than those sets hold, so conflicts and relocations occur there
+too. At the formal size only ``WAYS`` is a legal usable count, so the mode
+writes change only the relocation attempts and the tie-break.
 
 3. Placement Statistics
 =======================

@@ -42,6 +42,7 @@ package dbl_ref_pkg;
   localparam int CHECK_NONE    = 0;
   localparam int CHECK_EXACT   = 1;
   localparam int CHECK_HISTORY = 2;
+  localparam int CHECK_ERR_LINE = 3;
 
   // Request beats and response beats per opcode
   function automatic int req_beats(int op);

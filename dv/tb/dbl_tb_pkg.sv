@@ -83,6 +83,10 @@ package dbl_tb_pkg;
     line_t       shadow[ref_addr_t];
     int          owner[ref_addr_t];
     bit          touched[ref_dom_t][ref_addr_t];
+    bit          err_line[ref_addr_t];
+    line_t       err_versions[ref_addr_t][$];
+    longint      err_rsp_count;
+    longint      err_read_checks;
 
     // Response monitor
     ref_req      rsp_open;
@@ -254,6 +258,10 @@ package dbl_tb_pkg;
       if (serial_mode || r.malformed) return;
       touched[r.dom][r.addr] = 1;
       if (!owner.exists(r.addr)) owner[r.addr] = r.dom;
+      if (err_line.exists(r.addr)) begin
+        r.exp_check = CHECK_ERR_LINE;
+        return;
+      end
       if (owner[r.addr] == r.dom) begin
         case (r.op)
           REF_READ: begin
@@ -282,7 +290,56 @@ package dbl_tb_pkg;
       end
     endtask
 
+    // A line with injected memory errors may be answered MEM_ERR, so its owner's
+    // copy follows the responses, which leave in request order for one address.
+    // A line whose writes fail holds undefined data after a failed write-back,
+    // so its owner may read any version it wrote or memory held.
+    function void check_err_line(ref_req r);
+      line_t versions[$];
+      bit found;
+      if (r.rsp_status !== ST_OKAY && r.rsp_status !== ST_MEM_ERR) begin
+        fail($sformatf("status %0d on a line with memory errors: %s", r.rsp_status, r.show()));
+        return;
+      end
+      if (r.rsp_status == ST_MEM_ERR) begin
+        err_rsp_count++;
+        return;
+      end
+      if (owner[r.addr] != r.dom) begin
+        if (r.op == REF_READ && !mem.in_history(r.addr, r.rsp_data))
+          fail($sformatf("data never held by memory (isolation): %s", r.show()));
+        return;
+      end
+      if (err_versions.exists(r.addr)) versions = err_versions[r.addr];
+      case (r.op)
+        REF_WRITE, REF_STASH: begin
+          shadow[r.addr] = merge(shadow_line(r.addr), r.data, r.be);
+          versions.push_back(shadow[r.addr]);
+          err_versions[r.addr] = versions;
+        end
+        REF_READ: begin
+          err_read_checks++;
+          if (!mem.wr_err.exists(r.addr)) begin
+            if (r.rsp_data !== shadow_line(r.addr))
+              fail($sformatf("data mismatch: %s\n  seen     %0128h\n  expected %0128h", r.show(),
+                             r.rsp_data, shadow_line(r.addr)));
+          end else begin
+            found = mem.in_history(r.addr, r.rsp_data);
+            foreach (versions[i]) if (versions[i] == r.rsp_data) found = 1;
+            if (!found)
+              fail($sformatf("data neither written by the owner nor held by memory: %s",
+                             r.show()));
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
     function void check_response(ref_req r);
+      if (r.exp_check == CHECK_ERR_LINE) begin
+        check_err_line(r);
+        return;
+      end
       if (r.rsp_status !== r.exp_status) begin
         fail($sformatf("status %0d, expected %0d: %s", r.rsp_status, r.exp_status, r.show()));
         return;
@@ -763,6 +820,7 @@ package dbl_tb_pkg;
     `include "dbl_tests_conflict.svh"
     `include "dbl_tests_part.svh"
     `include "dbl_tests_refresh.svh"
+    `include "dbl_tests_mixed.svh"
 
     task run_test(string name);
       case (name)
@@ -796,6 +854,7 @@ package dbl_tb_pkg;
           if (!found) run_conflict_test(name, found);
           if (!found) run_part_test(name, found);
           if (!found) run_refresh_test(name, found);
+          if (!found) run_mixed_test(name, found);
           if (!found) begin
             fail($sformatf("unknown test %s", name));
             finish_test();
@@ -825,6 +884,8 @@ package dbl_tb_pkg;
       rsp_first_cycle = 0;
       rsp_last_cycle = 0;
       rsp_count = 0;
+      err_rsp_count = 0;
+      err_read_checks = 0;
       rsp_hold = 0;
       rsp_hold_val = '0;
       reset_cycles_seen = 0;
