@@ -7,7 +7,6 @@ module dbl_idx_tb;
   import dbl_pkg::*;
 
   localparam string NAME = "dbl_idx_tb";
-  localparam string DEFAULT_PATH = "dv/tests/cases/perm_vectors.txt";
   localparam int unsigned MIN_INDEX = 16;
   localparam int unsigned TIMEOUT = 400000;
   localparam int unsigned LATENCY = 2;
@@ -50,13 +49,13 @@ module dbl_idx_tb;
   // Unit under test
   // ---------------------------------------------------------------------------
 
-  logic                in_valid;
-  logic                in_ready;
-  req_t                in_req;
-  logic                out_valid;
-  logic                out_ready;
-  req_t                out_req;
-  set_t    [SKEWS-1:0] out_set;
+  logic                idx_in_valid;
+  logic                idx_in_ready;
+  req_t                idx_in_req;
+  logic                idx_out_valid;
+  logic                idx_out_ready;
+  req_t                idx_out_req;
+  set_t    [SKEWS-1:0] idx_out_set;
   logic                reloc_valid;
   logic                reloc_ready;
   logic                reloc_skew;
@@ -89,13 +88,13 @@ module dbl_idx_tb;
   dbl_idx u_idx (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
-      .i_valid             (in_valid),
-      .o_ready             (in_ready),
-      .i_req               (in_req),
-      .o_valid             (out_valid),
-      .i_ready             (out_ready),
-      .o_req               (out_req),
-      .o_set               (out_set),
+      .i_valid             (idx_in_valid),
+      .o_ready             (idx_in_ready),
+      .i_req               (idx_in_req),
+      .o_valid             (idx_out_valid),
+      .i_ready             (idx_out_ready),
+      .o_req               (idx_out_req),
+      .o_set               (idx_out_set),
       .i_reloc_idx_valid   (reloc_valid),
       .o_reloc_idx_ready   (reloc_ready),
       .i_reloc_idx_skew    (reloc_skew),
@@ -138,102 +137,14 @@ module dbl_idx_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Vectors
+  // Shared vectors, keys and lookup stream
   // ---------------------------------------------------------------------------
 
-  key_t  index_keys  [3];
-  bit    index_keys_seen;
-  dom_t  index_doms  [$];
-  addr_t index_addrs [$];
-  addr_t index_out0  [$];
-  addr_t index_out1  [$];
-
-  task automatic load_vectors();
-    string        path;
-    string        header;
-    int           fd;
-    int           fields;
-    logic  [63:0] kind;
-    logic  [63:0] a;
-    logic  [63:0] b;
-    logic  [63:0] c;
-    logic  [63:0] d;
-
-    if (!$value$plusargs("vectors=%s", path)) begin
-      path = DEFAULT_PATH;
-    end
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s", path));
-      return;
-    end
-
-    void'($fgets(header, fd));
-    if (header.len() == 0 || header[0] != "#") begin
-      fail("vector file has no title line");
-    end
-
-    forever begin
-      fields = $fscanf(fd, "%h %h %h %h %h\n", kind, a, b, c, d);
-      if (fields != 5) begin
-        break;
-      end
-      case (kind)
-        0: ;
-        1: begin
-          index_keys[0]   = a;
-          index_keys[1]   = b;
-          index_keys[2]   = c;
-          index_keys_seen = 1'b1;
-        end
-        2: begin
-          index_doms.push_back(a[DOM_W-1:0]);
-          index_addrs.push_back(b[ADDR_W-1:0]);
-          index_out0.push_back(c[ADDR_W-1:0]);
-          index_out1.push_back(d[ADDR_W-1:0]);
-        end
-        default: fail($sformatf("unknown record kind %0h", kind));
-      endcase
-    end
-    if (!$feof(fd)) begin
-      fail("malformed vector line");
-    end
-    $fclose(fd);
-
-    if (index_doms.size() < MIN_INDEX || !index_keys_seen) begin
-      fail($sformatf("too few vectors: %0d index records", index_doms.size()));
-    end
-  endtask
-
-  function automatic set_t expected_set(input int unsigned vector, input logic skew);
-    return skew ? index_out1[vector][SET_W-1:0] : index_out0[vector][SET_W-1:0];
-  endfunction
+  `include "dbl_idx_driver.svh"
 
   // ---------------------------------------------------------------------------
   // Keys
   // ---------------------------------------------------------------------------
-
-  task automatic write_key_word(input int unsigned word, input logic [31:0] data);
-    @(negedge clk);
-    key_wr   = 1'b1;
-    key_word = 3'(word);
-    key_data = data;
-    @(negedge clk);
-    key_wr = 1'b0;
-  endtask
-
-  task automatic write_key_set(input key_t keys[3]);
-    for (int unsigned w = 0; w < 6; w++) begin
-      write_key_word(w, keys[w/2][32*(w%2)+:32]);
-    end
-  endtask
-
-  task automatic commit_keys();
-    @(negedge clk);
-    key_commit = 1'b1;
-    @(negedge clk);
-    key_commit = 1'b0;
-  endtask
 
   // Active set from the vectors, then a random set committed in the shadow
   key_t next_keys[3];
@@ -261,97 +172,8 @@ module dbl_idx_tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Lookup stream
+  // Lookup output
   // ---------------------------------------------------------------------------
-
-  req_t sent_req      [$];
-  int   sent_vector   [$];
-  int   sent_cycle    [$];
-  bit   stall_enable;
-  bit   hold_output;
-  bit   check_latency;
-  int   index_checks;
-
-  function automatic req_t random_req();
-    return req_t'(REQ_W'({$urandom, $urandom, $urandom, $urandom}));
-  endfunction
-
-  function automatic req_t make_req(input int unsigned vector);
-    req_t req;
-    req      = random_req();
-    req.addr = index_addrs[vector];
-    req.dom  = index_doms[vector];
-    return req;
-  endfunction
-
-  task automatic drive_index(input bit gaps);
-    int unsigned vector;
-    req_t        req;
-
-    vector = 0;
-    req    = make_req(0);
-    while (vector < index_doms.size()) begin
-      @(negedge clk);
-      in_valid = !gaps || ($urandom_range(99) < 70);
-      in_req   = in_valid ? req : random_req();
-      @(posedge clk);
-      if (in_valid && in_ready) begin
-        sent_req.push_back(req);
-        sent_vector.push_back(vector);
-        sent_cycle.push_back(cycle);
-        vector++;
-        if (vector < index_doms.size()) begin
-          req = make_req(vector);
-        end
-      end
-    end
-    @(negedge clk);
-    in_valid = 1'b0;
-  endtask
-
-  always @(negedge clk) begin
-    out_ready <= !hold_output && (!stall_enable || ($urandom_range(99) < 50));
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && out_valid && out_ready) begin
-      if (sent_req.size() == 0) begin
-        fail("index output without input");
-      end else begin
-        int   vector;
-        int   start;
-        req_t req;
-        req    = sent_req.pop_front();
-        vector = sent_vector.pop_front();
-        start  = sent_cycle.pop_front();
-        if (out_req !== req) begin
-          fail($sformatf("request record %h, expected %h", out_req, req));
-        end
-        if (out_set[0] !== expected_set(
-                vector, 1'b0
-            ) || out_set[1] !== expected_set(
-                vector, 1'b1
-            )) begin
-          fail($sformatf(
-               "sets %h %h for vector %0d, expected %h %h",
-               out_set[0],
-               out_set[1],
-               vector,
-               expected_set(
-                   vector, 1'b0
-               ),
-               expected_set(
-                   vector, 1'b1
-               )
-               ));
-        end
-        if (check_latency && (cycle - start != LATENCY)) begin
-          fail($sformatf("lookup latency %0d cycles", cycle - start));
-        end
-        index_checks++;
-      end
-    end
-  end
 
   // Output held stable while stalled
   req_t             held_req;
@@ -362,26 +184,14 @@ module dbl_idx_tb;
     if (!rst_n) begin
       held <= 1'b0;
     end else begin
-      if (held && (!out_valid || out_req !== held_req || out_set !== held_set)) begin
+      if (held && (!idx_out_valid || idx_out_req !== held_req || idx_out_set !== held_set)) begin
         fail("lookup output changed while stalled");
       end
-      held     <= out_valid && !out_ready;
-      held_req <= out_req;
-      held_set <= out_set;
+      held     <= idx_out_valid && !idx_out_ready;
+      held_req <= idx_out_req;
+      held_set <= idx_out_set;
     end
   end
-
-  task automatic drain_index();
-    int unsigned waited;
-    waited = 0;
-    while (sent_req.size() != 0 && waited < WAIT_LIMIT) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (sent_req.size() != 0) begin
-      fail("lookups did not drain");
-    end
-  endtask
 
   // ---------------------------------------------------------------------------
   // Relocation pass
@@ -418,10 +228,10 @@ module dbl_idx_tb;
       if (reloc_ready !== 1'b1) begin
         fail("relocation request not taken");
       end
-      if (in_ready !== 1'b0) begin
+      if (idx_in_ready !== 1'b0) begin
         fail("lookup input ready beside a relocation");
       end
-      if (in_valid) begin
+      if (idx_in_valid) begin
         reloc_blocked++;
       end
       reloc_skews.push_back(reloc_skew);
@@ -729,7 +539,7 @@ module dbl_idx_tb;
     refresh_cmd        = 1'b0;
     key_wr             = 1'b0;
     key_commit         = 1'b0;
-    in_valid           = 1'b0;
+    idx_in_valid       = 1'b0;
     reloc_enable       = 1'b0;
     conflict_threshold = '0;
     clear_done         = 1'b0;
@@ -885,7 +695,7 @@ module dbl_idx_tb;
     wbb_hold = 1'b0;
     traffic  = 1'b0;
     if (refresh_busy || adm_stop || key_request || walk_all || conflict_clear || events != '0
-        || keys_valid || shadow_committed || gen_key != '0 || out_valid || reloc_set_valid) begin
+        || keys_valid || shadow_committed || gen_key != '0 || idx_out_valid || reloc_set_valid) begin
       fail($sformatf("outputs not at reset values after a reset in state %0d", target));
     end
     if (state() != ST_IDLE) begin
@@ -904,8 +714,8 @@ module dbl_idx_tb;
   initial begin
     cycle              = 0;
     rst_n              = 1'b0;
-    in_valid           = 1'b0;
-    in_req             = '0;
+    idx_in_valid       = 1'b0;
+    idx_in_req         = '0;
     key_wr             = 1'b0;
     key_word           = '0;
     key_data           = '0;
@@ -924,7 +734,7 @@ module dbl_idx_tb;
     reloc_rate         = 0;
     wbb_hold           = 1'b0;
 
-    load_vectors();
+    load_vectors(0, MIN_INDEX);
 
     repeat (4) @(negedge clk);
     rst_n      = 1'b1;

@@ -4,3 +4,4 @@
 // =============================================================================
 
 rtl/dbl_idx.sv
++incdir+dv/unit

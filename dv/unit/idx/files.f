@@ -1,0 +1,6 @@
+// =============================================================================
+// files.f
+// Include path of the index testbench
+// =============================================================================
+
++incdir+dv/unit
