@@ -126,11 +126,11 @@ $(BUILD)/test/unit/%/verilator.result: $(BUILD)/test/unit/%/sources.f FORCE
 	if [ $$(echo $$tb | wc -w) -ne 1 ] || [ $$(echo "$(call unit_list,$*)" | wc -w) -gt 1 ]; then \
 	  echo "0 1 unit $* verilator: needs exactly one testbench and at most one .f" > $@; exit 0; fi; \
 	top=$$(sed -nE 's/^\s*module\s+([A-Za-z_][A-Za-z0-9_]*).*/\1/p' $$tb | head -1); \
-	if ! $(VERILATOR_BUILD) -Mdir $$dir/verilator --top-module $$top -o sim \
+	if ! $(VERILATOR_BUILD) $(COV_FLAGS) -Mdir $$dir/verilator --top-module $$top -o sim \
 	     -f $$dir/sources.f > $$dir/verilator.build.log 2>&1; then \
 	  echo "0 1 unit $* verilator: no build, see $$dir/verilator.build.log" > $@; exit 0; fi; \
 	timeout $(UNIT_TIMEOUT) $$dir/verilator/sim +verilator+seed+$(SEED) \
-	  +verilator+rand+reset+2 > $$dir/verilator.log 2>&1; rc=$$?; \
+	  +verilator+rand+reset+2 $(COV_RUN) > $$dir/verilator.log 2>&1; rc=$$?; \
 	$(call unit_verdict,verilator)
 
 $(BUILD)/test/unit/%/other.result: $(BUILD)/test/unit/%/sources.f FORCE
@@ -266,11 +266,47 @@ conflict-rate:
 	  --tests dv/tests/conflict_rate.list
 
 # ------------------------------------------------------------------------------
-# Checks not built yet
+# Coverage
 # ------------------------------------------------------------------------------
 
+# Line, branch and cover-point coverage in Verilator, because the team's
+# simulator counts neither lines nor branches. The top-level list runs at its
+# three sizes beside the unit testbenches, and dv/coverage/check.py merges the
+# data of rtl/ and checks it. A run that fails leaves no data, so it fails the
+# target too.
+COV_BUILD        := $(BUILD)/coverage
+COV_JOBS         ?= $(THREADS)
+COV_UNIT_THREADS ?= $(THREADS)
+COV_FLAGS         = $(if $(COVERAGE),--coverage-line --coverage-user)
+COV_RUN           = $(if $(COVERAGE),+verilator+coverage+file+$$dir/coverage.dat)
+COV_UNITS        := $(foreach unit,$(UNITS),$(COV_BUILD)/test/unit/$(unit)/verilator.result)
+
 coverage:
-	@echo "$@: FAIL, not built yet"; exit 1
+	@mkdir -p $(COV_BUILD)
+	@rm -rf $(COV_BUILD)/top/coverage $(COV_BUILD)/report $(COV_BUILD)/test/unit/*/coverage.dat
+	@status=0; \
+	$(MAKE) --no-print-directory -j$(COV_JOBS) BUILD=$(COV_BUILD) THREADS=$(COV_UNIT_THREADS) COVERAGE=1 \
+	  $(COV_UNITS) > $(COV_BUILD)/unit.log 2>&1 & units=$$!; \
+	timeout $(TOP_TIMEOUT) python3 dv/run_tests.py --sim verilator --coverage --jobs $(COV_JOBS) \
+	  --build-dir $(COV_BUILD)/top --tests $(TOP_LIST_verilator) \
+	  --list-known-issues dv/tests/known_issues.list > $(COV_BUILD)/top.log 2>&1 || status=1; \
+	echo "coverage top: $$(tail -1 $(COV_BUILD)/top.log), see $(COV_BUILD)/top.log"; \
+	wait $$units || status=1; \
+	for result in $(COV_UNITS); do \
+	  if ! grep -q '^1 0 ' $$result; then echo "coverage: FAIL, $$(cat $$result)"; status=1; \
+	  elif [ ! -s $$(dirname $$result)/coverage.dat ]; then \
+	    echo "coverage: FAIL, no data from $$(dirname $$result)"; status=1; fi; \
+	done; \
+	python3 dv/coverage/check.py --out $(COV_BUILD)/report \
+	  --exclusions dv/coverage/exclusions.txt --covers dv/tb/dbl_cov.sv \
+	  --runner-log $(COV_BUILD)/top.log \
+	  $(COV_BUILD)/top/coverage/*.dat $(COV_BUILD)/test/unit/*/coverage.dat \
+	  || status=1; \
+	exit $$status
+
+# ------------------------------------------------------------------------------
+# Checks not built yet
+# ------------------------------------------------------------------------------
 
 mutants:
 ifeq ($(UNIT),)

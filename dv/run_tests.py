@@ -15,6 +15,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TB_FLIST = "dv/tb/dbl_tb.f"
+COVERAGE_FLIST = "dv/coverage/cover.f"
+COVERAGE_BUILD = ["--coverage-line", "--coverage-user"]
 CONFIGS = {
     "full":   "rtl/dbl_full.f",
     "layout": "rtl/dbl_layout.f",
@@ -72,7 +74,7 @@ def is_known(test, known):
 # -----------------------------------------------------------------------------
 
 
-def verilator_build(config, build_dir, jobs):
+def verilator_build(config, build_dir, jobs, coverage):
     out = os.path.join(build_dir, "verilator", config)
     os.makedirs(out, exist_ok=True)
     cmd = [
@@ -83,6 +85,8 @@ def verilator_build(config, build_dir, jobs):
         "-f", CONFIGS[config], "-f", TB_FLIST,
         "--top-module", "dbl_tb", "-Mdir", out, "-o", "Vdbl_tb",
     ]
+    if coverage:
+        cmd += COVERAGE_BUILD + ["-f", COVERAGE_FLIST]
     log = os.path.join(out, "build.log")
     with open(log, "w") as f:
         result = subprocess.run(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT)
@@ -136,6 +140,9 @@ def run_one(test, args, binaries, flists):
             f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2",
             "+verilator+error+limit+100",
         ]
+        if args.coverage:
+            data = os.path.join(args.build_dir, "coverage", label.replace("/", "_") + ".dat")
+            cmd.append(f"+verilator+coverage+file+{data}")
     else:
         template = os.environ["SIM_OTHER_CMD"]
         cmd = shlex.split(template.format(
@@ -173,9 +180,15 @@ def main():
     parser.add_argument("--only", action="append", default=[],
                         help="run only tests with this name (repeatable)")
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
+    parser.add_argument("--coverage", action="store_true",
+                        help="line and cover-point coverage, one .dat file per run (Verilator)")
     args = parser.parse_args()
     args.build_dir = os.path.abspath(args.build_dir)
     os.makedirs(os.path.join(args.build_dir, "logs"), exist_ok=True)
+    if args.coverage:
+        if args.sim != "verilator":
+            sys.exit("--coverage needs --sim verilator")
+        os.makedirs(os.path.join(args.build_dir, "coverage"), exist_ok=True)
 
     tests = read_tests(args.tests)
     if args.only:
@@ -189,7 +202,8 @@ def main():
         # Builds share the machine; each may use every job slot while the others link
         per_build = max(1, args.jobs)
         with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as pool:
-            futures = {c: pool.submit(verilator_build, c, args.build_dir, per_build)
+            futures = {c: pool.submit(verilator_build, c, args.build_dir, per_build,
+                                      args.coverage)
                        for c in configs}
             for config, future in futures.items():
                 binary, log = future.result()
