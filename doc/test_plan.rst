@@ -267,7 +267,76 @@ victim_stats  full    Partition 3, 512 bins of 32 entries     4,096      511    
 victim_stats  both    Regions of partitions 2 and 3           4,096      2, 7   2.00e-3  12.43, 22.60
 ============  ======  ======================================  =========  =====  =======  ============
 
-4. Planned Tests
+4. Coverage
+===========
+
+4.1 Measurement
+---------------
+
+``make coverage`` measures line, branch and cover-point coverage in Verilator,
+because the team's simulator counts neither lines nor branches. The top-level
+testbench is built at the three sizes with ``--coverage-line`` and
+``--coverage-user`` (toggle coverage off) and runs ``dv/tests/tests.list``
+through ``dv/run_tests.py --coverage``, while the unit testbenches of
+``dv/unit/`` are built and run the same way. ``dv/coverage/check.py`` merges
+the data files with ``verilator_coverage``, keeps the points of ``rtl/`` and
+prints the figures of each file and of the whole.
+
+A line point is one of Verilator's statement blocks, and a branch point is
+one arm of an ``if`` or of a conditional operator. The points of one source
+location are merged over instances, sizes and testbenches, so a generate
+branch of one size counts once. The target fails when any of the conditions
+below holds:
+
+* Fewer than 90% of the line points or of the branch points are hit.
+* A cover point of ``dv/tb/dbl_cov.sv`` is not hit.
+* A build fails, a test fails outside ``dv/tests/known_issues.list``, or a
+  run that passed left no data file.
+* An exclusion matches no point.
+
+A failing run ends with ``$fatal`` and writes no data, so a known issue that
+fails adds nothing to the figures. Points are excluded only in
+``dv/coverage/exclusions.txt``, one line range per line with its reason. The
+merged data, the annotated sources and the list of points not hit are written
+to ``build/coverage/report``.
+
+4.2 Cover points
+----------------
+
+The cover statements sit in ``dv/tb/dbl_cov.sv``, which is bound into
+``dbl_top`` in the coverage builds only (``dv/coverage/cover.f``). The table
+below gives each cover point, the event it counts and the test written to hit
+it. Other tests hit most of them as well.
+
+=========================  ====================================================  ==========================
+Cover point                Event                                                 Test
+=========================  ====================================================  ==========================
+c_victim_in_read_pipe      An install draws the entry of a read hit whose data   victim_in_read_pipe
+                           command has not yet left the data pipeline
+c_dirty_victim_reread      A tracker holds the address of a victim whose         dirty_victim_reread
+                           write-back waits for its write response
+c_reloc_miss_in_flight     A relocation moves the tag of an address with an      relocation_miss_in_flight
+                           active tracker
+c_refresh_trackers_full    Admission stops for a key refresh while every         refresh_outstanding
+                           tracker is active
+c_region_remove_locked     A region leaves a bitmap while a tracker holds one    region_reassign
+                           of its entries
+c_merge                    A request merges into the tracker of its address      merge
+c_replay_miss              A replayed waiter misses and becomes the primary      r3_replay_miss
+                           (finding R3)
+c_give_up_uncached         The fourth locked draw serves the request uncached    conflict_locked
+                           (finding R7)
+c_conflict_evict           A conflict choice installs over a picked entry        conflict_eviction
+c_relocation               A relocation moves a tag to its other skew            relocation_serial
+c_wbb_full                 An install waits for a free write-back entry          wbb_random_dirty
+c_walker_pause             A partition held by the walker has a request queued   region_reassign
+c_reset_mid_traffic        Reset asserted while a tracker is active              reset_mid_traffic
+c_axi_read_error           An R beat with an error response is taken             mem_read_err
+c_axi_write_error          A B response with an error is taken                   mem_write_err
+c_apb_pslverr              An APB access ends with PSLVERR                       reg_illegal
+=========================  ====================================================  ==========================
+
+5. Planned Tests
 ================
 
 The test below is not written yet.
