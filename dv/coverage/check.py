@@ -40,19 +40,21 @@ def read_exclusions(path):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            words = line.split(None, 2)
-            if len(words) < 3:
-                sys.exit(f"{path}:{number}: expected 'file first[-last] reason'")
+            words = line.split(None, 3)
+            if len(words) < 4:
+                sys.exit(f"{path}:{number}: expected 'file first[-last] kind reason'")
             first, _, last = words[1].partition("-")
             rules.append({"where": f"{path}:{number}", "file": words[0], "first": int(first),
-                          "last": int(last or first), "reason": words[2], "used": 0})
+                          "last": int(last or first), "kind": words[2], "reason": words[3],
+                          "used": 0})
     return rules
 
 
 def excluded(point, rules):
     line = int(point.get("l", 0))
     for rule in rules:
-        if point["f"] == rule["file"] and rule["first"] <= line <= rule["last"]:
+        if (point["f"] == rule["file"] and rule["first"] <= line <= rule["last"]
+                and rule["kind"] in ("*", point.get("o"))):
             rule["used"] += 1
             return True
     return False
@@ -108,7 +110,13 @@ def main():
     points = read_points(merged_path)
     rules = read_exclusions(args.exclusions)
     rtl = [p for p in points if p.get("f", "").startswith(RTL_PREFIX)]
-    kept = [p for p in rtl if not excluded(p, rules)]
+    kept = []
+    left_out = set()
+    for p in rtl:
+        if excluded(p, rules):
+            left_out.add((p["f"], p.get("l"), p.get("n"), p.get("o"), p.get("t")))
+        else:
+            kept.append(p)
     for rule in rules:
         if rule["used"] == 0:
             problems.append(f"exclusion {rule['where']} matches no point")
@@ -139,7 +147,7 @@ def main():
     branch_pct = percent(totals[2], totals[3])
     print(f"{'Total':32s} {totals[0]:5d}/{totals[1]:5d} {line_pct:5.1f}% "
           f"{totals[2]:5d}/{totals[3]:5d} {branch_pct:5.1f}%")
-    print(f"{len(rtl) - len(kept)} RTL points excluded by {len(rules)} rules, "
+    print(f"{len(left_out)} RTL points excluded by {len(rules)} rules, "
           f"uncovered points in {missed_path}")
     if line_pct < args.min_line:
         problems.append(f"line coverage {line_pct:.1f}% below {args.min_line:.0f}%")
