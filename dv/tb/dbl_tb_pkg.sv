@@ -763,6 +763,7 @@ package dbl_tb_pkg;
     `include "dbl_tests_conflict.svh"
     `include "dbl_tests_part.svh"
     `include "dbl_tests_refresh.svh"
+    `include "dbl_tests_cover.svh"
 
     task run_test(string name);
       case (name)
@@ -796,6 +797,7 @@ package dbl_tb_pkg;
           if (!found) run_conflict_test(name, found);
           if (!found) run_part_test(name, found);
           if (!found) run_refresh_test(name, found);
+          if (!found) run_cover_test(name, found);
           if (!found) begin
             fail($sformatf("unknown test %s", name));
             finish_test();
