@@ -174,6 +174,15 @@ reg_counters               Every counter against the scoreboard after a       7
 reg_irq                    Set, mask, enable and clear of each cause          7.1
 reg_header                 ``sw/dbl_regs.h`` offsets and fields against the   7
                            map
+cover_refresh_walk         Refresh commanded while a region walk scans, its   6.4, 8.4
+                           walk started after the region walk, old lines
+                           miss
+cover_release_queue        Install read errors on every tracker at once,      9
+                           entries released one at a time, MEM_ERR answers
+cover_draw_wait            Relocation and conflict traffic beside bitmap      5.7, 7.1
+                           writes of another partition, data checked
+cover_uncached_wait_err    Uncached write behind a walker write-back whose    3.6, 9
+                           write response fails, answered MEM_ERR
 =========================  =================================================  ==========
 
 The write-back buffer tests hold write responses in the memory model and
@@ -296,9 +305,14 @@ below holds:
 
 A failing run ends with ``$fatal`` and writes no data, so a known issue that
 fails adds nothing to the figures. Points are excluded only in
-``dv/coverage/exclusions.txt``, one line range per line with its reason. The
-merged data, the annotated sources and the list of points not hit are written
-to ``build/coverage/report``.
+``dv/coverage/exclusions.txt``. Each line there names the file, the line
+range, the kind of point (``if``, ``else``, ``cond_then``, ``case`` and so on,
+or ``*`` for every kind) and the reason. The merged data, the annotated
+sources and the list of points not hit are written to
+``build/coverage/report``.
+
+``COV_JOBS`` sets the parallel tests and unit builds, and ``COV_UNIT_THREADS``
+the compile jobs of each unit build. Both default to ``THREADS``.
 
 4.2 Cover points
 ----------------
