@@ -650,10 +650,15 @@ replay became primary).
 7.3 Memory actions
 ------------------
 
-A tracker acts on memory only when every install and invalidation up to its
-own ``seq`` has been resolved (``i_resolved_seq`` compared modulo
-2^``SEQ_W``) and no WBB entry holds its address. Its action is the AR for an
-installing or uncached Read or partial Write, ``DC_POOL_TO_WB`` into a WBB
+A tracker acts on memory only when every install and invalidation up to its own
+``seq`` has been resolved (``i_resolved_seq`` compared modulo 2^``SEQ_W``) and
+no WBB entry holds its address. The modulo compare is exact only while fewer
+than 2^(``SEQ_W`` - 1) installs and invalidations follow the tracker's ``seq``,
+and a tracker can wait longer than that, for example a Clean-Invalidate hit on
+a dirty line whose write-back queues behind others. Each tracker therefore
+keeps its resolved and marked flags once they are set, until it takes a new
+``seq`` at an allocation or a ``DEC_REPLAY_PRIMARY``. Its action is the AR for
+an installing or uncached Read or partial Write, ``DC_POOL_TO_WB`` into a WBB
 entry it owns for an uncached Write or Stash, or the response for a
 Clean-Invalidate miss. An installing read also waits until the WBB entry of its
 own dirty victim holds the victim's data, because the fill is written as it

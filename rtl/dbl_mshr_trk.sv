@@ -332,7 +332,7 @@ module dbl_mshr_trk
   dbl_mshr_wait u_wait (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_dec_alloc      (dec_alloc),
+      .i_dec_new        (dec_alloc | dec_primary),
       .i_dec_addr       (i_dec.addr),
       .i_addr           (addr_r),
       .i_seq            (seq_r),
@@ -862,6 +862,26 @@ module dbl_mshr_trk
     i_dec_valid && (i_dec.kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY, DEC_REPLAY_SQUASH})
     |-> active_r[i_dec.trk])
   else $error("dbl_mshr_trk: replay decision for an inactive tracker");
+
+  // A tracker keeps its mark and resolution while it waits, however far the
+  // counts move on behind its seq
+  logic [TRACKERS-1:0] waiting;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      waiting[t] = active_r[t] && (phase_r[t] == P_WAIT) && !dec_alloc[t] && !dec_primary[t];
+    end
+  end
+
+  a_wait_mark_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) |-> ($past(waiting & marked) & ~marked) == '0)
+  else $error("dbl_mshr_trk: a waiting tracker lost its mark");
+
+  a_wait_resolved_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) |-> ($past(waiting & resolved) & ~resolved) == '0)
+  else $error("dbl_mshr_trk: a waiting tracker lost its resolution");
 
   a_rbeat_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,7 +10,7 @@ module dbl_mshr_wait
     input logic i_rst_n,
 
     // Tracker state
-    input logic  [TRACKERS-1:0] i_dec_alloc,
+    input logic  [TRACKERS-1:0] i_dec_new,
     input addr_t                i_dec_addr,
     input addr_t [TRACKERS-1:0] i_addr,
     input seq_t  [TRACKERS-1:0] i_seq,
@@ -50,6 +50,8 @@ module dbl_mshr_wait
   logic [WBB_ENTRIES-1:0] wbb_dep_nxt  [TRACKERS];
   seq_t                   mark_r;
   seq_t                   resolved_r;
+  logic [TRACKERS-1:0]    marked_r;
+  logic [TRACKERS-1:0]    resolved_seen_r;
 
   // ---------------------------------------------------------------------------
   // Victim and write-back waits
@@ -57,6 +59,8 @@ module dbl_mshr_wait
 
   seq_t                   mark_gap     [TRACKERS];
   seq_t                   resolved_gap [TRACKERS];
+  logic [TRACKERS-1:0]    marked_now;
+  logic [TRACKERS-1:0]    resolved_now_vec;
   seq_t                   resolved_now;
   logic [WBB_ENTRIES-1:0] wbb_done_vec;
   logic [WBB_ENTRIES-1:0] wbb_new_vec;
@@ -81,11 +85,16 @@ module dbl_mshr_wait
     // a dirty victim was taken at least a cycle before.
     resolved_now = i_resolved_valid ? i_resolved_seq : resolved_r;
 
+    // The modular compare holds only while the counts are less than half the
+    // range past a tracker's seq, and a tracker can wait longer than that on
+    // its write-back, so both results are kept once seen.
     for (int t = 0; t < TRACKERS; t++) begin
-      mark_gap[t]     = mark_r - i_seq[t];
-      resolved_gap[t] = resolved_now - i_seq[t];
-      o_marked[t]     = !mark_gap[t][SEQ_W-1];
-      o_resolved[t]   = !resolved_gap[t][SEQ_W-1];
+      mark_gap[t]         = mark_r - i_seq[t];
+      resolved_gap[t]     = resolved_now - i_seq[t];
+      marked_now[t]       = !mark_gap[t][SEQ_W-1];
+      resolved_now_vec[t] = !resolved_gap[t][SEQ_W-1];
+      o_marked[t]         = marked_r[t] || marked_now[t];
+      o_resolved[t]       = resolved_seen_r[t] || resolved_now_vec[t];
       o_wbb_clear[t] = (wbb_dep_r[t] == '0);
       o_wbb_err[t]   = i_wbb_done_valid && i_wbb_done_err && wbb_dep_r[t][i_wbb_done_idx];
     end
@@ -94,7 +103,7 @@ module dbl_mshr_wait
   // Write-back dependencies
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      if (i_dec_alloc[t]) begin
+      if (i_dec_new[t]) begin
         wbb_dep_nxt[t] = dec_dep;
       end else begin
         wbb_dep_nxt[t] = wbb_dep_r[t];
@@ -123,8 +132,10 @@ module dbl_mshr_wait
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mark_r     <= '0;
-      resolved_r <= '0;
+      mark_r          <= '0;
+      resolved_r      <= '0;
+      marked_r        <= '0;
+      resolved_seen_r <= '0;
       for (int t = 0; t < TRACKERS; t++) begin
         wbb_dep_r[t] <= '0;
       end
@@ -135,6 +146,8 @@ module dbl_mshr_wait
       if (i_resolved_valid) begin
         resolved_r <= i_resolved_seq;
       end
+      marked_r        <= o_marked & ~i_dec_new;
+      resolved_seen_r <= o_resolved & ~i_dec_new;
       for (int t = 0; t < TRACKERS; t++) begin
         wbb_dep_r[t] <= wbb_dep_nxt[t];
       end
