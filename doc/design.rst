@@ -895,9 +895,12 @@ A tracker holds an entry while it is active and installed it, or while it
 serves a Clean-Invalidate hit. After ``DEC_REPLAY_PRIMARY`` the lock moves to
 the new entry, and no new replay is issued until the squashed ones have
 returned. A partial-write primary replays its own slot first, from the head of
-its chain. Waiters replay with ``err`` whenever the primary was answered
-MEM_ERR, and an installed entry is released before they replay. An uncached
-write takes a WBB entry only in a cycle without an install-engine allocation.
+its chain. The link of that slot is written in every cycle in which one of its
+read beats is presented, before the data store takes the beat, so the beat
+handshake does not reach the link array. Waiters replay with ``err`` whenever
+the primary was answered MEM_ERR, and an installed entry is released before
+they replay. An uncached write takes a WBB entry only in a cycle without an
+install-engine allocation.
 
 9.7 Registers and region walker
 -------------------------------

@@ -20,6 +20,8 @@ module dbl_mshr_chain
   input  logic [TRACKERS-1:0]              i_replay_start,
   input  logic [TRACKERS-1:0]              i_push_front,
   input  slot_t                            i_push_front_slot,
+  input  logic                             i_prepend_valid,
+  input  trk_t                             i_prepend_trk,
   input  logic [TRACKERS-1:0][1:0]         i_gen,
   input  logic [TRACKERS-1:0]              i_err,
   output logic [TRACKERS-1:0]              o_busy,
@@ -112,9 +114,14 @@ module dbl_mshr_chain
 
   logic                    link_append;
   slot_t                   link_append_idx;
-  logic                    link_prepend;
-  slot_t                   link_prepend_idx;
   slot_t                   link_prepend_val;
+
+  // The own slot's link is written in every cycle that a partial write's read
+  // beat is presented, before the beat is taken, to keep the late beat
+  // handshake off the link array. The slot is in no chain until it is pushed,
+  // so only the write in the cycle of the push is ever read.
+  assign link_prepend_val = (dec_merge[i_prepend_trk] && !chain_r[i_prepend_trk]) ?
+                            i_dec_slot : head_r[i_prepend_trk];
 
   always_comb begin
     slot_t head_mid;
@@ -124,9 +131,6 @@ module dbl_mshr_chain
     chain_mid        = 1'b0;
     link_append      = 1'b0;
     link_append_idx  = '0;
-    link_prepend     = 1'b0;
-    link_prepend_idx = '0;
-    link_prepend_val = '0;
 
     for (int t = 0; t < TRACKERS; t++) begin
       tail_nxt[t]         = tail_r[t];
@@ -151,9 +155,6 @@ module dbl_mshr_chain
 
       // A partial write replays its own slot ahead of the waiters
       if (i_push_front[t]) begin
-        link_prepend     = 1'b1;
-        link_prepend_idx = i_push_front_slot;
-        link_prepend_val = head_mid;
         head_nxt[t]      = i_push_front_slot;
         chain_nxt[t]     = 1'b1;
         if (!chain_mid) begin
@@ -232,8 +233,8 @@ module dbl_mshr_chain
     if (link_append) begin
       link_r[link_append_idx] <= i_dec_slot;
     end
-    if (link_prepend) begin
-      link_r[link_prepend_idx] <= link_prepend_val;
+    if (i_prepend_valid) begin
+      link_r[i_push_front_slot] <= link_prepend_val;
     end
 
     if (replay_load) begin
@@ -266,6 +267,13 @@ module dbl_mshr_chain
     i_dec_valid && (i_dec_kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY})
     |-> chain_r[i_dec_trk] && (head_r[i_dec_trk] == i_dec_slot) && i_replaying[i_dec_trk])
   else $error("dbl_mshr_chain: replay decision not at the chain head");
+
+  a_push_front_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_push_front != '0) |-> $onehot(
+      i_push_front
+  ) && i_prepend_valid && i_push_front[i_prepend_trk])
+  else $error("dbl_mshr_chain: push to the front without its link write");
 
   a_replay_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

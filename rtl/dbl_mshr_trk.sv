@@ -803,6 +803,10 @@ module dbl_mshr_trk
   // Chains and replays
   // ---------------------------------------------------------------------------
 
+  logic                    prepend_valid;
+
+  assign prepend_valid = i_r_valid && (kind_r[i_r_trk] == K_WR_PART);
+
   dbl_mshr_chain u_chain (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -814,6 +818,8 @@ module dbl_mshr_trk
       .i_replay_start    (replay_start),
       .i_push_front      (push_front),
       .i_push_front_slot (push_front_slot),
+      .i_prepend_valid   (prepend_valid),
+      .i_prepend_trk     (i_r_trk),
       .i_gen             (gen_r),
       .i_err             (replay_err_r),
       .o_busy            (chain_busy),
