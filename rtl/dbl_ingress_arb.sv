@@ -68,10 +68,35 @@ module dbl_ingress_arb
   // Response room
   // ---------------------------------------------------------------------------
 
+  logic      [    ROOM_W-1:0]      room_base;
   logic      [    ROOM_W-1:0]      room_nxt;
+  logic      [             4:1]    room_least;
+  logic                            room_one_pick;
+  logic                            room_two_pick;
 
-  assign room_nxt = room_r - (grant_new ? (grant_read ? ROOM_W'(2) : ROOM_W'(1)) : '0)
-                  + (i_rsp_done_valid ? ROOM_W'(i_rsp_done_beats) : '0);
+  // The grant arrives late, so the room and its flags are formed for no
+  // grant, a one-beat grant and a two-beat grant, and the grant only selects.
+  assign room_base = room_r + (i_rsp_done_valid ? ROOM_W'(i_rsp_done_beats) : '0);
+
+  always_comb begin
+    for (int k = 1; k <= 4; k++) room_least[k] = room_base >= ROOM_W'(k);
+  end
+
+  always_comb begin
+    if (!grant_new) begin
+      room_nxt      = room_base;
+      room_one_pick = room_least[1];
+      room_two_pick = room_least[2];
+    end else if (grant_read) begin
+      room_nxt      = room_base - ROOM_W'(2);
+      room_one_pick = room_least[3];
+      room_two_pick = room_least[4];
+    end else begin
+      room_nxt      = room_base - ROOM_W'(1);
+      room_one_pick = room_least[2];
+      room_two_pick = room_least[3];
+    end
+  end
 
   // The room flags are registered to keep the compare out of the arbiter
   always_ff @(posedge i_clk) begin
@@ -81,8 +106,8 @@ module dbl_ingress_arb
       room_one_r <= RSP_ROOM != 0;
     end else begin
       room_r     <= room_nxt;
-      room_two_r <= room_nxt >= ROOM_W'(2);
-      room_one_r <= room_nxt != '0;
+      room_two_r <= room_two_pick;
+      room_one_r <= room_one_pick;
     end
   end
 
