@@ -116,10 +116,9 @@ module dbl_mshr_chain
   slot_t                   link_append_idx;
   slot_t                   link_prepend_val;
 
-  // The own slot's link is written in every cycle that a partial write's read
-  // beat is presented, before the beat is taken, to keep the late beat
-  // handshake off the link array. The slot is in no chain until it is pushed,
-  // so only the write in the cycle of the push is ever read.
+  // The own slot's link is written whenever a partial write's read beat is
+  // presented, to keep the late beat handshake off the link array. The slot is
+  // in no chain until it is pushed, so only the write of the push cycle is read.
   assign link_prepend_val = (dec_merge[i_prepend_trk] && !chain_r[i_prepend_trk]) ?
                             i_dec_slot : head_r[i_prepend_trk];
 
@@ -127,10 +126,10 @@ module dbl_mshr_chain
     slot_t head_mid;
     logic  chain_mid;
 
-    head_mid         = '0;
-    chain_mid        = 1'b0;
-    link_append      = 1'b0;
-    link_append_idx  = '0;
+    head_mid        = '0;
+    chain_mid       = 1'b0;
+    link_append     = 1'b0;
+    link_append_idx = '0;
 
     for (int t = 0; t < TRACKERS; t++) begin
       tail_nxt[t]         = tail_r[t];
@@ -155,8 +154,8 @@ module dbl_mshr_chain
 
       // A partial write replays its own slot ahead of the waiters
       if (i_push_front[t]) begin
-        head_nxt[t]      = i_push_front_slot;
-        chain_nxt[t]     = 1'b1;
+        head_nxt[t]  = i_push_front_slot;
+        chain_nxt[t] = 1'b1;
         if (!chain_mid) begin
           tail_nxt[t] = i_push_front_slot;
         end
