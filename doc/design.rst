@@ -900,7 +900,10 @@ read beats is presented, before the data store takes the beat, so the beat
 handshake does not reach the link array. Waiters replay with ``err`` whenever
 the primary was answered MEM_ERR, and an installed entry is released before
 they replay. An uncached write takes a WBB entry only in a cycle without an
-install-engine allocation.
+install-engine allocation. A tracker counts only victim entries of its address
+as dependencies and compares them with the install engine's allocation address.
+An owned entry always has its owner's address, no other tracker of that address
+is active while it is busy, and its owner waits for it through its own flag.
 
 9.7 Registers and region walker
 -------------------------------

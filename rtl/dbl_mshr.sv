@@ -131,7 +131,6 @@ module dbl_mshr
   addr_t [WBB_ENTRIES-1:0] wbb_addr;
   logic                    wbb_new_valid;
   wbb_t                    wbb_new_idx;
-  addr_t                   wbb_new_addr;
   logic                    wbb_new_owned;
   trk_t                    wbb_new_trk;
   logic                    wbb_done_valid;
@@ -168,7 +167,6 @@ module dbl_mshr
       .o_addr        (wbb_addr),
       .o_new_valid   (wbb_new_valid),
       .o_new_idx     (wbb_new_idx),
-      .o_new_addr    (wbb_new_addr),
       .o_new_owned   (wbb_new_owned),
       .o_new_trk     (wbb_new_trk),
       .o_done_valid  (wbb_done_valid),
@@ -238,6 +236,9 @@ module dbl_mshr
     end
   end
 
+  // The trackers take address dependencies only on victim entries, which the
+  // install engine alone allocates, so they compare the engine's address. An
+  // owned entry has the address of its owner, the only tracker of that address.
   dbl_mshr_trk u_trk (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -275,7 +276,7 @@ module dbl_mshr
       .i_wbb_addr       (wbb_addr),
       .i_wbb_new_valid  (wbb_new_valid),
       .i_wbb_new_idx    (wbb_new_idx),
-      .i_wbb_new_addr   (wbb_new_addr),
+      .i_wbb_new_addr   (i_wbb_alloc_addr),
       .i_wbb_new_owned  (wbb_new_owned),
       .i_wbb_new_trk    (wbb_new_trk),
       .i_wbb_done_valid (wbb_done_valid),

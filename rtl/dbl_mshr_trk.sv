@@ -343,7 +343,7 @@ module dbl_mshr_trk
       .i_resolved_seq   (i_resolved_seq),
       .i_wbb_busy       (i_wbb_busy),
       .i_wbb_addr       (i_wbb_addr),
-      .i_wbb_new_valid  (i_wbb_new_valid),
+      .i_wbb_new_valid  (i_wbb_new_valid && !i_wbb_new_owned),
       .i_wbb_new_idx    (i_wbb_new_idx),
       .i_wbb_new_addr   (i_wbb_new_addr),
       .i_wbb_done_valid (i_wbb_done_valid),

@@ -37,7 +37,6 @@ module dbl_mshr_wbb
   output addr_t [WBB_ENTRIES-1:0]          o_addr,
   output logic                             o_new_valid,
   output wbb_t                             o_new_idx,
-  output addr_t                            o_new_addr,
   output logic                             o_new_owned,
   output trk_t                             o_new_trk,
   output logic                             o_done_valid,
@@ -251,7 +250,6 @@ module dbl_mshr_wbb
   assign o_busy       = busy_r;
   assign o_new_valid  = alloc_fire;
   assign o_new_idx    = alloc_idx;
-  assign o_new_addr   = alloc_addr;
   assign o_new_owned  = alloc_owned;
   assign o_new_trk    = alloc_trk;
   assign o_done_valid = b_take;
