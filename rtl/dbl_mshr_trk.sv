@@ -889,6 +889,15 @@ module dbl_mshr_trk
     $past(i_rst_n) |-> ($past(waiting & resolved) & ~resolved) == '0)
   else $error("dbl_mshr_trk: a waiting tracker lost its resolution");
 
+  // Owned entries are left out of the address dependencies, which holds only
+  // while an owned entry has its owner's address
+  a_owned_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wbb_new_valid && i_wbb_new_owned
+    |=> active_r[$past(i_wbb_new_trk)]
+        && (i_wbb_addr[$past(i_wbb_new_idx)] == addr_r[$past(i_wbb_new_trk)]))
+  else $error("dbl_mshr_trk: owned write-back entry of another address");
+
   a_rbeat_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_r_valid |-> active_r[i_r_trk] && (phase_r[i_r_trk] == P_RDATA))
