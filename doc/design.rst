@@ -650,10 +650,15 @@ replay became primary).
 7.3 Memory actions
 ------------------
 
-A tracker acts on memory only when every install and invalidation up to its
-own ``seq`` has been resolved (``i_resolved_seq`` compared modulo
-2^``SEQ_W``) and no WBB entry holds its address. Its action is the AR for an
-installing or uncached Read or partial Write, ``DC_POOL_TO_WB`` into a WBB
+A tracker acts on memory only when every install and invalidation up to its own
+``seq`` has been resolved (``i_resolved_seq`` compared modulo 2^``SEQ_W``) and
+no WBB entry holds its address. The modulo compare is exact only while fewer
+than 2^(``SEQ_W`` - 1) installs and invalidations follow the tracker's ``seq``,
+and a tracker can wait longer than that, for example a Clean-Invalidate hit on
+a dirty line whose write-back queues behind others. Each tracker therefore
+keeps its resolved and marked flags once they are set, until it takes a new
+``seq`` at an allocation or a ``DEC_REPLAY_PRIMARY``. Its action is the AR for
+an installing or uncached Read or partial Write, ``DC_POOL_TO_WB`` into a WBB
 entry it owns for an uncached Write or Stash, or the response for a
 Clean-Invalidate miss. An installing read also waits until the WBB entry of its
 own dirty victim holds the victim's data, because the fill is written as it
@@ -890,9 +895,15 @@ A tracker holds an entry while it is active and installed it, or while it
 serves a Clean-Invalidate hit. After ``DEC_REPLAY_PRIMARY`` the lock moves to
 the new entry, and no new replay is issued until the squashed ones have
 returned. A partial-write primary replays its own slot first, from the head of
-its chain. Waiters replay with ``err`` whenever the primary was answered
-MEM_ERR, and an installed entry is released before they replay. An uncached
-write takes a WBB entry only in a cycle without an install-engine allocation.
+its chain. The link of that slot is written in every cycle in which one of its
+read beats is presented, before the data store takes the beat, so the beat
+handshake does not reach the link array. Waiters replay with ``err`` whenever
+the primary was answered MEM_ERR, and an installed entry is released before
+they replay. An uncached write takes a WBB entry only in a cycle without an
+install-engine allocation. A tracker counts only victim entries of its address
+as dependencies and compares them with the install engine's allocation address.
+An owned entry always has its owner's address, no other tracker of that address
+is active while it is busy, and its owner waits for it through its own flag.
 
 9.7 Registers and region walker
 -------------------------------

@@ -332,7 +332,7 @@ module dbl_mshr_trk
   dbl_mshr_wait u_wait (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_dec_alloc      (dec_alloc),
+      .i_dec_new        (dec_alloc | dec_primary),
       .i_dec_addr       (i_dec.addr),
       .i_addr           (addr_r),
       .i_seq            (seq_r),
@@ -343,7 +343,7 @@ module dbl_mshr_trk
       .i_resolved_seq   (i_resolved_seq),
       .i_wbb_busy       (i_wbb_busy),
       .i_wbb_addr       (i_wbb_addr),
-      .i_wbb_new_valid  (i_wbb_new_valid),
+      .i_wbb_new_valid  (i_wbb_new_valid && !i_wbb_new_owned),
       .i_wbb_new_idx    (i_wbb_new_idx),
       .i_wbb_new_addr   (i_wbb_new_addr),
       .i_wbb_done_valid (i_wbb_done_valid),
@@ -803,6 +803,10 @@ module dbl_mshr_trk
   // Chains and replays
   // ---------------------------------------------------------------------------
 
+  logic                    prepend_valid;
+
+  assign prepend_valid = i_r_valid && (kind_r[i_r_trk] == K_WR_PART);
+
   dbl_mshr_chain u_chain (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -814,6 +818,8 @@ module dbl_mshr_trk
       .i_replay_start    (replay_start),
       .i_push_front      (push_front),
       .i_push_front_slot (push_front_slot),
+      .i_prepend_valid   (prepend_valid),
+      .i_prepend_trk     (i_r_trk),
       .i_gen             (gen_r),
       .i_err             (replay_err_r),
       .o_busy            (chain_busy),
@@ -862,6 +868,35 @@ module dbl_mshr_trk
     i_dec_valid && (i_dec.kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY, DEC_REPLAY_SQUASH})
     |-> active_r[i_dec.trk])
   else $error("dbl_mshr_trk: replay decision for an inactive tracker");
+
+  // A tracker keeps its mark and resolution while it waits, however far the
+  // counts move on behind its seq
+  logic [TRACKERS-1:0] waiting;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      waiting[t] = active_r[t] && (phase_r[t] == P_WAIT) && !dec_alloc[t] && !dec_primary[t];
+    end
+  end
+
+  a_wait_mark_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) |-> ($past(waiting & marked) & ~marked) == '0)
+  else $error("dbl_mshr_trk: a waiting tracker lost its mark");
+
+  a_wait_resolved_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) |-> ($past(waiting & resolved) & ~resolved) == '0)
+  else $error("dbl_mshr_trk: a waiting tracker lost its resolution");
+
+  // Owned entries are left out of the address dependencies, which holds only
+  // while an owned entry has its owner's address
+  a_owned_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wbb_new_valid && i_wbb_new_owned
+    |=> active_r[$past(i_wbb_new_trk)]
+        && (i_wbb_addr[$past(i_wbb_new_idx)] == addr_r[$past(i_wbb_new_trk)]))
+  else $error("dbl_mshr_trk: owned write-back entry of another address");
 
   a_rbeat_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
