@@ -248,10 +248,27 @@ module dbl_csr_walk
 
   assign walk_active = state_r != WALK_IDLE;
 
+  // The hold is registered from the next state, because the ingress grant
+  // follows it in the same cycle
+  logic                  hold_nxt;
+  part_t                 owner_nxt;
+  logic [PARTITIONS-1:0] part_hold_nxt;
+  logic [PARTITIONS-1:0] part_hold_r;
+
+  assign hold_nxt  = start ? wait_hold_r[next_region] : region_hold_r;
+  assign owner_nxt = start ? wait_owner_r[next_region] : region_owner_r;
+
   always_comb begin
-    o_part_hold = '0;
-    if ((state_r == WALK_DRAIN) && region_hold_r) o_part_hold[region_owner_r] = 1'b1;
+    part_hold_nxt = '0;
+    if ((state_nxt == WALK_DRAIN) && hold_nxt) part_hold_nxt[owner_nxt] = 1'b1;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) part_hold_r <= '0;
+    else part_hold_r <= part_hold_nxt;
+  end
+
+  assign o_part_hold = part_hold_r;
 
   assign o_walk_regions = wait_r | (walk_active ? (bitmap_t'(1) << region_r) : '0);
   assign o_walk_busy    = (|wait_r) || walk_active;
@@ -285,6 +302,11 @@ module dbl_csr_walk
     o_walk_op_valid && !i_walk_op_ready |=> o_walk_op_valid && $stable(
       {o_walk_op_addr, o_walk_op_dom}
   ));
+
+  a_part_hold_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_part_hold == (((state_r == WALK_DRAIN) && region_hold_r) ?
+                    (PARTITIONS'(1) << region_owner_r) : '0));
 
   a_clear_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_active |-> i_clear_done);
