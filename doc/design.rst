@@ -338,7 +338,7 @@ result.
 Case                                               Outputs
 =================================================  ==================================================
 Replay with ``search.squash``                      ``DEC_REPLAY_SQUASH``
-Replay with ``err``                                ``DC_RESPOND`` MEM_ERR, ``DEC_REPLAY_DONE``
+Replay with ``err``                                ``DC_RESPOND`` MEM_ERR (REQ_ERR if malformed), ``DEC_REPLAY_DONE``
 Not a replay and ``search.match``                  ``DEC_MERGE`` into ``search.trk``, credit return
 Malformed                                          ``DC_RESPOND`` REQ_ERR, credit return
 Read hit                                           ``DC_READ``, credit or ``DEC_REPLAY_DONE``

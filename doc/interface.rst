@@ -761,8 +761,9 @@ The table below gives the outcome of each error.
      - Outcome
    * - Error response on a memory read
      - The line is not installed. The request and every request waiting
-       behind it on the address are answered MEM_ERR in order. MEM_READ_ERR
-       is raised.
+       behind it on the address are answered MEM_ERR in order, except a
+       malformed request among them, which is answered REQ_ERR in its place.
+       MEM_READ_ERR is raised.
    * - Error response on a write-back
      - Counted, MEM_WRITE_ERR raised and the address captured. Every request
        waiting for that write is answered MEM_ERR.

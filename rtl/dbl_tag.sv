@@ -844,7 +844,9 @@ module dbl_tag
     dcmd_nxt.slot    = d_req_r.slot;
     dcmd_nxt.id      = d_req_r.id;
     dcmd_nxt.op      = d_req_r.op;
-    dcmd_nxt.status  = sel_error ? RSP_MEM_ERR : (sel_bad ? RSP_REQ_ERR : RSP_OKAY);
+    // A malformed waiter behind a failed read still gets REQ_ERR, because its
+    // answer must not depend on memory
+    dcmd_nxt.status  = d_req_r.malformed ? RSP_REQ_ERR : (sel_error ? RSP_MEM_ERR : RSP_OKAY);
     dcmd_nxt.seq     = seq_r;
     dcmd_nxt.respond = sel_hit_write;
   end
