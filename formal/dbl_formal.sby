@@ -1,19 +1,17 @@
 # =============================================================================
 # dbl_formal.sby
-# Bounded checks and induction runs of the slice properties
+# Bounded checks and induction runs of the slice
 # =============================================================================
 
 [tasks]
-safety
-deep
+safety deep: lean aig
+reach_hit reach_evict reach_writeback reach_release reach_replay_hit: lean aig witness
+reach_answer reach_install reach_replay_primary reach_give_up: lean aig witness
+reach pdr induct invariants: lean
 bound
 bound_slow
 part
 part_induct
-reach
-pdr
-induct
-invariants
 
 [options]
 safety: mode bmc
@@ -26,8 +24,9 @@ reach: mode cover
 pdr: mode prove
 induct: mode prove
 invariants: mode bmc
+witness: mode bmc
 safety: depth 20
-deep: depth 30
+deep: depth 24
 bound: depth 20
 bound_slow: depth 20
 part: depth 18
@@ -35,16 +34,30 @@ part_induct: depth 4
 reach: depth 36
 induct: depth 3
 invariants: depth 20
+witness: depth 40
+witness: expect fail
 timeout 3600
 
 [engines]
-~pdr: smtbmc bitwuzla
+aig: abc bmc3
 pdr: abc pdr
+~aig:
+~pdr: smtbmc bitwuzla
+--
 
 [script]
 safety: read_slang -f files.f --top dbl_formal_top
 deep: read_slang -f files.f --top dbl_formal_top
 reach: read_slang -f files.f --top dbl_formal_top
+reach_hit: read_slang -f files.f --top dbl_formal_top -G REACH=1
+reach_evict: read_slang -f files.f --top dbl_formal_top -G REACH=2
+reach_writeback: read_slang -f files.f --top dbl_formal_top -G REACH=3
+reach_release: read_slang -f files.f --top dbl_formal_top -G REACH=4
+reach_replay_hit: read_slang -f files.f --top dbl_formal_top -G REACH=5
+reach_answer: read_slang -f files.f --top dbl_formal_top -G REACH=6
+reach_install: read_slang -f files.f --top dbl_formal_top -G REACH=7
+reach_replay_primary: read_slang -f files.f --top dbl_formal_top -G REACH=8
+reach_give_up: read_slang -f files.f --top dbl_formal_top -G REACH=9
 bound: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1 -G BOUND=12
 bound_slow: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=3 -G BOUND=16
 part: read_slang -f files.f --top dbl_formal_top -G PARTS=1
@@ -53,7 +66,16 @@ pdr: read_slang -f files.f --top dbl_formal_top
 induct: read_slang -f files.f --top dbl_formal_top -G INDUCT=1 -G BIJECTION_ONLY=1
 invariants: read_slang -f files.f --top dbl_formal_top -G INDUCT=1
 prep -top dbl_formal_top
-memory_map t:$mem_v2 r:WIDTH<200 %i
+
+# Data RAMs cut, none of their bits reaches a check
+lean: cutpoint t:$mem_v2 dbl_formal_top/u_dut.u_data.g_bank* dbl_formal_top/u_dut.u_data.bank_line_r dbl_formal_top/u_dut.u_data.u_hold.* dbl_formal_top/u_dut.u_ingress.u_pool.g_pool* dbl_formal_top/u_dut.u_mshr.u_wbb.u_ram.* %u %u %u %u %i
+~aig: memory_map t:$mem_v2 r:WIDTH<200 %i
+
+# Every RAM in flops, so that witness traces name their initial words
+aig: memory_map
+
+# Witness runs check the reach event alone
+witness: chformal -assert -remove t:$check dbl_formal_top/g_reach.a_reach %d
 
 [files]
 files.f

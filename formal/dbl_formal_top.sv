@@ -12,7 +12,8 @@ module dbl_formal_top
   parameter bit          PARTS          = 1'b0,
   parameter bit          INDUCT         = 1'b0,
   parameter bit          BIJECTION_ONLY = 1'b0,
-  parameter bit          PARTITION_ONLY = 1'b0
+  parameter bit          PARTITION_ONLY = 1'b0,
+  parameter int unsigned REACH          = 0
 ) (
   input  logic                                i_clk,
 
@@ -45,6 +46,8 @@ module dbl_formal_top
   // ---------------------------------------------------------------------------
 
   // Reset is held in the first cycle only, so every trace starts from it.
+  // The constants are taken from the inputs in that cycle and held, which
+  // needs no assumption, so random simulation of the model stays legal.
   logic                                       started_r = 1'b0;
   logic                                       rst_n;
   logic [INDEX_WORDS-1:0][INDEX_WORD_W-1:0]   table_r;
@@ -53,22 +56,16 @@ module dbl_formal_top
   logic [INDEX_WORDS-1:0][INDEX_WORD_W-1:0]   index_table;
 
   always_ff @(posedge i_clk) begin
-    started_r       <= 1'b1;
-    table_r         <= i_index_table;
-    watch_id_r      <= i_watch_id;
-    part1_regions_r <= i_part1_regions;
+    started_r <= 1'b1;
+    if (!started_r) begin
+      table_r         <= i_index_table;
+      watch_id_r      <= i_watch_id;
+      part1_regions_r <= i_part1_regions;
+    end
   end
 
   assign rst_n       = started_r;
-  assign index_table = i_index_table;
-
-  always_comb begin
-    if (started_r) begin
-      assume (i_index_table == table_r);
-      assume (i_watch_id == watch_id_r);
-      assume (i_part1_regions == part1_regions_r);
-    end
-  end
+  assign index_table = started_r ? table_r : i_index_table;
 
   // ---------------------------------------------------------------------------
   // Slice
@@ -1334,36 +1331,58 @@ module dbl_formal_top
   end
 
   // Reach of the bounded runs
+  localparam int unsigned EVENTS = 10;
+
+  logic [EVENTS-1:0] reach_event;
+
+  assign reach_event[0] = stores_live && hit_fire;
+  assign reach_event[1] = stores_live && u_dut.u_repl.exec_evict;
+  assign reach_event[2] = started_r && awvalid && awready;
+  assign reach_event[3] = stores_live && u_dut.rel_done;
+  assign reach_event[4] = stores_live && hit_fire && u_dut.u_tag.d_req_r.replay;
+  assign reach_event[5] = started_r && rsp_valid && rsp_ready && rsp_last;
+  assign reach_event[6] = stores_live && u_dut.maint_retire;
+  assign reach_event[7] = stores_live && u_dut.u_tag.dec_valid_nxt &&
+      (u_dut.u_tag.dec_nxt.kind == DEC_REPLAY_PRIMARY);
+  assign reach_event[8] = stores_live && u_dut.u_tag.fire && u_dut.u_tag.give_up;
+  assign reach_event[9] = started_r && install_checked && (u_dut.u_tag.d_req_r.part == part_t'(1));
+
   c_hit :
-  cover property (@(posedge i_clk) stores_live && hit_fire);
+  cover property (@(posedge i_clk) reach_event[0]);
 
   c_evict :
-  cover property (@(posedge i_clk) stores_live && u_dut.u_repl.exec_evict);
+  cover property (@(posedge i_clk) reach_event[1]);
 
   c_writeback :
-  cover property (@(posedge i_clk) started_r && awvalid && awready);
+  cover property (@(posedge i_clk) reach_event[2]);
 
   c_release :
-  cover property (@(posedge i_clk) stores_live && u_dut.rel_done);
-
-  c_answer :
-  cover property (@(posedge i_clk) started_r && rsp_valid && rsp_ready && rsp_last);
-
-  c_install :
-  cover property (@(posedge i_clk) stores_live && u_dut.maint_retire);
-
-  c_part1_install :
-  cover property (@(posedge i_clk) started_r && install_checked && (u_dut.u_tag.d_req_r.part == part_t'(1)));
+  cover property (@(posedge i_clk) reach_event[3]);
 
   c_replay_hit :
-  cover property (@(posedge i_clk) stores_live && hit_fire && u_dut.u_tag.d_req_r.replay);
+  cover property (@(posedge i_clk) reach_event[4]);
+
+  c_answer :
+  cover property (@(posedge i_clk) reach_event[5]);
+
+  c_install :
+  cover property (@(posedge i_clk) reach_event[6]);
 
   c_replay_primary :
-  cover property (@(posedge i_clk) stores_live && u_dut.u_tag.dec_valid_nxt &&
-      (u_dut.u_tag.dec_nxt.kind == DEC_REPLAY_PRIMARY));
+  cover property (@(posedge i_clk) reach_event[7]);
 
   c_give_up :
-  cover property (@(posedge i_clk) stores_live && u_dut.u_tag.fire && u_dut.u_tag.give_up);
+  cover property (@(posedge i_clk) reach_event[8]);
+
+  c_part1_install :
+  cover property (@(posedge i_clk) reach_event[9]);
+
+  // With REACH = n, event n is asserted never to happen, so a bounded run on
+  // a bit-level engine returns its earliest trace as the counterexample.
+  if (REACH != 0) begin : g_reach
+    a_reach :
+    assert property (@(posedge i_clk) !reach_event[REACH-1]);
+  end
 
   if (MEM_LATENCY != 0) begin : g_bound
     a_answer_bound :
