@@ -25,8 +25,8 @@ pdr: mode prove
 induct: mode prove
 invariants: mode bmc
 witness: mode bmc
-safety: depth 20
-deep: depth 24
+safety: depth 28
+deep: depth 40
 bound: depth 20
 bound_slow: depth 20
 part: depth 18
@@ -46,18 +46,18 @@ pdr: abc pdr
 --
 
 [script]
-safety: read_slang -f files.f --top dbl_formal_top
-deep: read_slang -f files.f --top dbl_formal_top
+safety: read_slang -f files.f --top dbl_formal_top -G PAST_HOLDS=1
+deep: read_slang -f files.f --top dbl_formal_top -G PAST_HOLDS=1
 reach: read_slang -f files.f --top dbl_formal_top
-reach_hit: read_slang -f files.f --top dbl_formal_top -G REACH=1
-reach_evict: read_slang -f files.f --top dbl_formal_top -G REACH=2
-reach_writeback: read_slang -f files.f --top dbl_formal_top -G REACH=3
-reach_release: read_slang -f files.f --top dbl_formal_top -G REACH=4
-reach_replay_hit: read_slang -f files.f --top dbl_formal_top -G REACH=5
-reach_answer: read_slang -f files.f --top dbl_formal_top -G REACH=6
-reach_install: read_slang -f files.f --top dbl_formal_top -G REACH=7
-reach_replay_primary: read_slang -f files.f --top dbl_formal_top -G REACH=8
-reach_give_up: read_slang -f files.f --top dbl_formal_top -G REACH=9
+reach_hit: read_slang -f files.f --top dbl_formal_top -G REACH=1 -G PAST_HOLDS=1
+reach_evict: read_slang -f files.f --top dbl_formal_top -G REACH=2 -G PAST_HOLDS=1
+reach_writeback: read_slang -f files.f --top dbl_formal_top -G REACH=3 -G PAST_HOLDS=1
+reach_release: read_slang -f files.f --top dbl_formal_top -G REACH=4 -G PAST_HOLDS=1
+reach_replay_hit: read_slang -f files.f --top dbl_formal_top -G REACH=5 -G PAST_HOLDS=1
+reach_answer: read_slang -f files.f --top dbl_formal_top -G REACH=6 -G PAST_HOLDS=1
+reach_install: read_slang -f files.f --top dbl_formal_top -G REACH=7 -G PAST_HOLDS=1
+reach_replay_primary: read_slang -f files.f --top dbl_formal_top -G REACH=8 -G PAST_HOLDS=1
+reach_give_up: read_slang -f files.f --top dbl_formal_top -G REACH=9 -G PAST_HOLDS=1
 bound: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1 -G BOUND=12
 bound_slow: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=3 -G BOUND=16
 part: read_slang -f files.f --top dbl_formal_top -G PARTS=1

@@ -13,7 +13,8 @@ module dbl_formal_top
   parameter bit          INDUCT         = 1'b0,
   parameter bit          BIJECTION_ONLY = 1'b0,
   parameter bit          PARTITION_ONLY = 1'b0,
-  parameter int unsigned REACH          = 0
+  parameter int unsigned REACH          = 0,
+  parameter bit          PAST_HOLDS     = 1'b0
 ) (
   input  logic                                i_clk,
 
@@ -493,6 +494,25 @@ module dbl_formal_top
   assign hit_ok   = hit_tag.valid && (hit_tag.dom == u_dut.u_tag.d_req_r.dom) &&
       (hit_tag.addr == u_dut.u_tag.d_req_r.addr) && (hit_tag.fptr == hit_fptr) &&
       hit_meta.valid && (hit_meta.rptr == hit_loc);
+
+  // Properties 1 to 3 as they stood in the previous cycle. A first
+  // counterexample holds them in every earlier cycle, so a bounded run may
+  // assume this without losing one.
+  logic store_ok;
+  logic store_ok_r;
+
+  assign store_ok = !stores_live ||
+      (tag_to_meta_ok && meta_to_tag_ok && unique_ok && (!hit_fire || hit_ok));
+
+  always_ff @(posedge i_clk) begin
+    store_ok_r <= store_ok;
+  end
+
+  if (PAST_HOLDS) begin : g_past
+    always_comb begin
+      if (started_r) assume (store_ok_r);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Victims inside the partition
@@ -1205,6 +1225,26 @@ module dbl_formal_top
 
     a_inv_lock :
     assert property (@(posedge i_clk) !stores_live || inv_lock_ok);
+
+    // A replay that the decision will not squash belongs to a tracker that
+    // still replays under the replay's generation
+    logic inv_replay_ok;
+
+    always_comb begin
+      trk_t owner;
+      logic live;
+      owner = u_dut.u_tag.d_req_r.trk;
+      live  = u_dut.u_tag.d_valid_r && u_dut.u_tag.d_req_r.replay &&
+          !u_dut.u_tag.d_search.squash && !u_dut.u_tag.d_fwd_primary_r;
+      inv_replay_ok = !live ||
+          (u_dut.u_mshr.u_trk.active_r[owner] && (u_dut.u_mshr.u_trk.phase_r[owner] == 4'd11) &&
+           (u_dut.u_mshr.u_trk.gen_r[owner] == u_dut.u_tag.d_req_r.gen) &&
+           !(u_dut.u_tag.dec_valid_r && (u_dut.u_tag.dec_r.trk == owner) &&
+             (u_dut.u_tag.dec_r.kind == DEC_REPLAY_PRIMARY)));
+    end
+
+    a_inv_replay :
+    assert property (@(posedge i_clk) !stores_live || inv_replay_ok);
   end else begin : g_no_induct
     assign inv_pend_ok     = 1'b1;
     assign inv_claim_ok    = 1'b1;
