@@ -5,9 +5,11 @@
 
 [tasks]
 safety deep: lean aig
-reach_hit reach_evict reach_writeback reach_release reach_replay_hit: lean aig witness
+reach_hit reach_evict reach_writeback reach_release: lean aig witness
+reach_replay_hit: lean aig witness late
 reach_answer reach_install reach_replay_primary reach_give_up: lean aig witness
-reach pdr induct invariants: lean
+reach pdr induct: lean
+invariants: lean aig
 bound
 bound_slow
 part
@@ -33,13 +35,16 @@ part: depth 18
 part_induct: depth 4
 reach: depth 36
 induct: depth 3
-invariants: depth 20
+invariants: depth 32
 witness: depth 40
 witness: expect fail
 timeout 3600
 
 [engines]
+~late:
 aig: abc bmc3
+--
+late: abc bmc3 -S 30
 pdr: abc pdr
 ~aig:
 ~pdr: smtbmc bitwuzla

@@ -47,8 +47,8 @@ module dbl_formal_top
   // ---------------------------------------------------------------------------
 
   // Reset is held in the first cycle only, so every trace starts from it.
-  // The constants are taken from the inputs in that cycle and held, which
-  // needs no assumption, so random simulation of the model stays legal.
+  // The constants are sampled from the inputs in that cycle and held, so
+  // no assumption is needed for them.
   logic                                       started_r = 1'b0;
   logic                                       rst_n;
   logic [INDEX_WORDS-1:0][INDEX_WORD_W-1:0]   table_r;
