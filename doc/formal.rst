@@ -61,17 +61,21 @@ real wrappers. The arrays keep the block name ``g_array.mem_r``, so the
 harness reads the tag words (``u_tag.u_ram``) and the four metadata banks of
 four entries per word (``u_repl.g_bank``) by hierarchical reference.
 
-The index function is free but fixed. The solver chooses the table, and an
-assumption holds it equal to its registered copy for the whole trace.
-Keys are loaded once and never change, so one address and domain always map
-to the same two sets. The generator in ``dbl_repl_draw`` reads the same table
-with its counter, so the draws are eight free words that repeat. The
-permutation itself is not checked here.
+The index function is free but fixed. The harness takes the table from its
+input in the reset cycle and holds it in a register for the rest of the
+trace, so the solver chooses any table and no assumption is needed. The
+watched ID and the bitmap of partition 1 are held the same way. Keys are
+loaded once and never change, so one address and domain always map to the
+same two sets. The generator in ``dbl_repl_draw`` reads the same table with
+its counter, so the draws are eight free words that repeat. The permutation
+itself is not checked here.
 
-After ``prep`` every memory narrower than 200 bits is mapped to flip-flops
-(``memory_map``). Without this, the pending list of ``dbl_tag``, written on
-``fire`` and read back into ``fire``, appears to the SMT back end as a
-combinational loop through the memory cell.
+For the SMT runs every memory narrower than 200 bits is mapped to
+flip-flops after ``prep`` (``memory_map``). Without this, the pending list
+of ``dbl_tag``, written on ``fire`` and read back into ``fire``, appears to
+the SMT back end as a combinational loop through the memory cell. The runs
+on ``abc`` map every memory, so that a counterexample names the initial
+words of the wide RAMs and can be replayed as a trace.
 
 1.3 Busy entries
 ----------------
@@ -112,6 +116,8 @@ Parameter           Default  Effect
 ``INDUCT``          0        Adds the induction invariants of section 3.3.
 ``BIJECTION_ONLY``  0        Asserts property 1 only (with the invariants).
 ``PARTITION_ONLY``  0        Asserts property 4 only, with the invariants of section 3.4.
+``REACH``           0        Event n of the cover table (1 to 10) asserted never to happen, for witness runs.
+``PAST_HOLDS``      0        Assumes that properties 1 to 3 held in the previous cycle (section 3.1).
 ==================  =======  ====================================================================
 
 With ``PARTS`` set the script writes the registers of the table below, one
@@ -131,6 +137,35 @@ Order  Register                     Value
 Domain 0 stays in partition 0 and domain 1 moves to partition 1. A write
 that would overlap another partition's bitmap is refused with ``PSLVERR``,
 which the script ignores.
+
+1.6 Model reduction
+-------------------
+
+Most of the slice's state reaches no check. A cone-of-influence count taken
+bit by bit on the netlist after ``prep``, with memories counted by column,
+finds 10,201 of the 58,367 state bits in the cone of the assertions,
+assumptions and covers. The total holds 15,987 flip-flop bits and 42,380
+bits in the 17 memories of 200 bits or wider. The rest is payload: the data banks, the line and
+hold buffers, the request pool, the write-back RAM and all but four columns
+of the response buffers.
+
+The runs keep the cone by the two means of the table below. Both are sound
+for safety properties, and the first loses nothing for this RTL.
+
+================================  ==============================================================================
+Means                             Effect
+================================  ==============================================================================
+Cut points (task tag ``lean``)    The read ports of 13 RAMs become free inputs: the eight data banks, the line buffer (``bank_line_r``), the hold buffer, the two pool RAMs and the write-back RAM. None of their bits is in the cone of a check. The model keeps 13,643 flip-flop bits and 25,352 memory bits.
+Structural hashing in ``abc``     ``abc`` keeps only the cone of its outputs when it reads the AIG. Of the cut model 10,309 latches remain.
+================================  ==============================================================================
+
+A cone cut at cell level (``select %ci*``) removes nothing, because every
+RAM word and most pipeline registers mix payload and control bits. A cut
+at bit level in Yosys (every memory mapped, every cell and net split before
+``select %ci*``) leaves 10,373 flip-flop bits, but takes 85 to 170 s to
+build and makes each SMT step about twice as slow under the same load,
+because the split model has 2.6 times as many terms. It is not used. No field was
+narrowed to a constant.
 
 2. Properties
 =============
@@ -159,20 +194,24 @@ The slice harness also carries the cover statements of the table below,
 which measure how far a run gets. The draw harness covers a take of the head
 (``c_draw_take``) and a take with a valid second word (``c_draw_next``).
 
-======================  ======================================================================
-Cover                   Event
-======================  ======================================================================
-``c_answer``            A response ends.
-``c_install``           An install or invalidation retires.
-``c_part1_install``     An install of partition 1 fires (``PARTS`` only).
-``c_hit``               A hit fires.
-``c_evict``             An install evicts a valid entry.
-``c_writeback``         A write-back address is taken on AW.
-``c_release``           A release completes.
-``c_replay_hit``        A replayed waiter hits.
-``c_replay_primary``    A replayed waiter misses and becomes the primary of its tracker (the R3 path).
-``c_give_up``           A miss is served uncached after four locked draws (the R7 path).
-======================  ======================================================================
+=====  ======================  ======================================================================
+No.    Cover                   Event
+=====  ======================  ======================================================================
+1      ``c_hit``               A hit fires.
+2      ``c_evict``             An install evicts a valid entry.
+3      ``c_writeback``         A write-back address is taken on AW.
+4      ``c_release``           A release completes.
+5      ``c_replay_hit``        A replayed waiter hits.
+6      ``c_answer``            A response ends.
+7      ``c_install``           An install or invalidation retires.
+8      ``c_replay_primary``    A replayed waiter misses and becomes the primary of its tracker (the R3 path).
+9      ``c_give_up``           A miss is served uncached after four locked draws (the R7 path).
+10     ``c_part1_install``     An install of partition 1 fires (``PARTS`` only).
+=====  ======================  ======================================================================
+
+With ``REACH`` = n the harness also asserts that event n of this table
+never happens (``a_reach``), so the counterexample of a
+bounded run is a trace to the event (section 3.2).
 
 3. Results
 ==========
@@ -180,62 +219,84 @@ Cover                   Event
 3.1 Runs
 --------
 
-``make formal`` runs the checks of the table below (recipe in
-``formal/formal.mk``, output in ``build/formal/formal``). The runs were made
-with ``FORMAL_TIMEOUT=900`` instead of the default 3,600 s per run, one run at
-a time, so no more than two solver processes ran at once. The times are
-wall-clock times on the shared 8-thread build machine under a load of about
-nine. The five runs took 258 s together.
+``make formal`` runs the CI set of the table below and ``make formal-deep``
+the longer runs (recipe in ``formal/formal.mk``, output in
+``build/formal``). Every run is a make target of its own
+(``formal-<run>``), so ``make -j`` runs them side by side. The slice runs
+were made on this RTL, at most two solver processes at a time, on the
+shared 8-thread machine under a load of 10 to 12. The times are wall-clock
+times and include the model build, which takes 1.5 to 2 minutes for a run
+on ``abc`` and is most of its time up to depth 28.
 
-===================  ==================  ======================  ===============  ===================  ======
-Run                  Harness             Engine                  Mode             Result               Time
-===================  ==================  ======================  ===============  ===================  ======
-``draw_formal``      draw, formal size   smtbmc yices            k-induction      proved               34 s
-``draw_layout``      draw, layout size   smtbmc yices            k-induction      proved               35 s
-``draw_full``        draw, full size     smtbmc yices            k-induction      proved               35 s
-``formal_safety``    slice               smtbmc bitwuzla         BMC, depth 20    no counterexample    82 s
-``formal_bound``     slice, prompt       smtbmc bitwuzla         BMC, depth 20    no counterexample    72 s
-===================  ==================  ======================  ===============  ===================  ======
+===========================  ====================  ===============  =============  ===========================  =====
+Run                          Harness               Engine           Mode           Result                       Time
+===========================  ====================  ===============  =============  ===========================  =====
+``draw_formal``              draw, formal size     smtbmc yices     k-induction    proved                       34 s
+``draw_layout``              draw, layout size     smtbmc yices     k-induction    proved                       35 s
+``draw_full``                draw, full size       smtbmc yices     k-induction    proved                       35 s
+``formal_safety``            slice                 abc bmc3         BMC, depth 28  no counterexample            101 s
+``formal_bound``             slice, prompt         smtbmc bitwuzla  BMC, depth 20  no counterexample            72 s
+``formal_deep``              slice                 abc bmc3         BMC, depth 34  no counterexample            402 s
+``formal_reach_hit``         slice, ``REACH`` = 1  abc bmc3         witness        ``c_hit`` at step 24         305 s
+``formal_reach_evict``       slice, ``REACH`` = 2  abc bmc3         witness        ``c_evict`` at step 27       581 s
+``formal_reach_writeback``   slice, ``REACH`` = 3  abc bmc3         witness        ``c_writeback`` at step 29   226 s
+``formal_reach_release``     slice, ``REACH`` = 4  abc bmc3         witness        ``c_release`` at step 28     223 s
+``formal_reach_replay_hit``  slice, ``REACH`` = 5  abc bmc3 -S 30   witness        ``c_replay_hit`` at step 30  204 s
+===========================  ====================  ===============  =============  ===========================  =====
 
-The draw proofs pass by k-induction with a depth limit of 8. Both draw
-assertions are reachable: the ``reach`` task of ``formal/dbl_draw.sby``
-(cover mode, formal size, not in ``make formal``) reaches ``c_draw_take`` at
-step 5 and ``c_draw_next`` at step 6 in 3 s.
+The first five rows are the CI set, which takes about two minutes with
+``make -j``. The draw and bound rows come from the earlier round and were
+not rerun here. ``formal_safety`` and ``formal_deep`` run with
+``PAST_HOLDS`` = 1, which assumes that properties 1 to 3 held in the
+previous cycle. A first counterexample satisfies that assumption in every
+cycle, so a bounded pass means the same, but ``abc`` no longer searches
+traces that have already broken a store property. With it the 28 steps of
+``formal_safety`` take 11 s in the engine. Without it the same check
+reached step 21 after two minutes in the engine, and step 22 did not finish
+in the five minutes that followed. The witness runs of section 3.2 run
+under the same assumption and show that it leaves hits, evictions,
+releases, write-backs and replayed hits reachable. A run of the same check
+to depth 40 passed step 35 after 17 minutes and was stopped.
 
-The bound run uses ``BOUND`` = 12. The pass states that no request taken in
-the first 20 cycles after reset, with memory answering at once, waits 12
-cycles or more for its answer. Requests taken after step 8 cannot reach that
-age within the run. The earlier check that the assertion is live (a failure
-with ``BOUND`` = 8) was made on the RTL before the two-stage tag decision and
-was not repeated.
+Before this round ``formal_safety`` ran on ``smtbmc`` to depth 20 with
+every memory of 200 bits or wider kept as an array. On this RTL that run
+passed in 121 s under a load of about one and in 158 s under a load of
+ten. Its steps took 2 to 3 s up to step 12 and grew to 8 s at step 18 and
+24 s at step 19. With the cut points and ``abc bmc3`` the same 20 steps
+took 2.6 s in the engine and 144 s in all, most of it building the AIG.
+``formal_safety`` now spends 17 s reading the design, 17 s preparing it,
+55 s building the AIG and 11 s in ``abc``.
 
 3.2 Reach of the bounded runs
 -----------------------------
 
-The reach of the slice harness was measured with the ``reach`` task (cover
-mode, depth 36) and the ``deep`` task (BMC, depth 30) of
-``formal/dbl_formal.sby``. Neither is part of ``make formal``. The runs
-below were made on the current RTL with a time limit of 30 minutes each, two
-at a time, on the shared machine under a load of 40 to 50, so each solver
-process had a small share of one thread.
+A witness run sets ``REACH`` to the number of an event of the cover table,
+removes every other assertion and runs ``abc bmc3`` to depth 40 with
+``expect fail``. The counterexample is the earliest trace to the event,
+because ``bmc3`` checks the steps in order, and it is written as a VCD
+trace (``engine_0/trace.vcd`` in the run's folder). The replayed hit lies
+too deep for that, so ``formal_reach_replay_hit`` checks from step 30 on
+(``bmc3 -S 30``). The table below gives the first step of each event,
+counted from the reset cycle as step 0, and the run's wall time.
 
-=====================================  ==========================================================
-Run                                    Result
-=====================================  ==========================================================
-``reach``, partition script always on  ``c_part1_install`` at step 16 (125 s). Nothing else was reached at step 16, and step 17 did not finish before the limit.
-``deep``, partition script always on   No counterexample through step 14 (depth 15, 142 s). The check of step 15 did not finish before the limit.
-``reach``, reset configuration         ``c_answer`` at step 17 (25 s). Stopped by hand during step 17.
-=====================================  ==========================================================
+================  ==========  ========================================================================================================================================================
+Cover             First step  Run
+================  ==========  ========================================================================================================================================================
+``c_hit``         24          ``formal_reach_hit``, 305 s
+``c_evict``       27          ``formal_reach_evict``, 581 s
+``c_release``     28          ``formal_reach_release``, 223 s
+``c_writeback``   29          ``formal_reach_writeback``, 226 s
+``c_replay_hit``  27 to 30    ``formal_reach_replay_hit``, 204 s. Reached at step 30. An earlier run from step 0 found none up to step 26 and did not finish step 27 in eight minutes.
+================  ==========  ========================================================================================================================================================
 
-The partition script was made optional (``PARTS``) after these runs, because
-it adds three free register writes to every run. The first hit, eviction and
-write-back were not reached in any run of this round, so their depths are not
-known. The earlier measurement on the RTL before the two-stage tag decision
-reached ``c_hit`` at step 25, and the current tag stage has one more
-pipeline stage. A run that reaches ``c_hit``, ``c_evict`` and ``c_writeback``
-needs a depth of about 30 or more and was not possible on the loaded machine.
-The depth-20 runs of ``make formal`` therefore reach no hit, no eviction of a
-valid entry and no write-back, so property 3 is not exercised by them.
+The stores are live from step 13, when both RAM clears are done. The
+CI run of depth 28 (steps 0 to 27) therefore covers the first hit and the
+first eviction of a valid entry, and ``formal_deep`` covers every event
+of the table. The ``reach`` task (cover mode on ``smtbmc``, every cover)
+was run once on this RTL, before the cut points, and stopped after ten
+minutes in step 17. It had reached ``c_answer`` at step 17 after 39 s and
+``c_give_up`` (the R7 path) at step 17 after five minutes. It is kept but
+gives none of the figures above.
 
 3.3 Induction of the slice invariants
 -------------------------------------
@@ -244,8 +305,8 @@ The ``induct`` task of ``formal/dbl_formal.sby`` reads the slice harness with
 ``INDUCT`` = 1, which adds the strengthening invariants of the table below,
 and runs k-induction. ``BIJECTION_ONLY`` = 1 leaves properties 2 to 4 out of
 the induction, so that property 1 and the invariants can be taken on alone.
-The ``invariants`` task checks the same harness by BMC. Neither task is in
-``make formal``.
+The ``invariants`` task checks the same harness by BMC with every property.
+Neither task is in ``make formal`` or ``make formal-deep``.
 
 =====================  ============================================================================
 Invariant              Statement
@@ -262,6 +323,7 @@ Invariant              Statement
 ``a_inv_decision``     A decision that is not stale holds a hit on a valid, non-busy tag of its address and domain, and its free ways are empty and unclaimed.
 ``a_inv_lock``         Every busy entry is held by a tracker or by the decision in flight, and an unlocked candidate is not busy.
 ``a_inv_tracker``      Every pending command belongs to a tracker that holds its entry and waits for its mark, and the mark has not passed its seq. Holding trackers past the wait hold entries that are not busy, and no two hold one entry. A decision in flight allocates a free tracker, or names an active one (in replay for a replay outcome). Marks in flight come before every pending seq, and neither they nor the mark pass the last issued seq. The AR register, the read bursts of the memory model and the read beat register belong to trackers waiting for read data, with at most one burst per tracker and none behind its last beat. Releases in flight name entries that are not busy and match the release register of the trackers.
+``a_inv_replay``       A replay in the decision stage that will not be squashed belongs to an active tracker that replays under the replay's generation, with no replay-primary decision for it in flight.
 =====================  ============================================================================
 
 The induction step was run on its own with ``yosys-smtbmc -i -t 3`` on the
@@ -279,11 +341,29 @@ tag stage, against the generation and phase of their trackers, and none was
 written. No failing step has named property 1 itself, but it is not
 proved.
 
-The ``invariants`` task (BMC, every property and invariant, depth 20) passed
-in 120 s, so no invariant fails in the first 20 cycles after reset, which
-end before the first hit. The ``pdr`` task (``abc pdr`` on every property,
-without the invariants) was stopped after six minutes, three of them in the
-engine, at frame 16 and without a result. Its AIG has 57,578 latches.
+``a_inv_replay`` is the invariant that the last failing step of the earlier
+RTL called for. On this RTL the induction step of the ``induct`` model
+(``yosys-smtbmc -i -t 3``, bitwuzla, 30 s) still fails in
+``a_inv_tracker``, from another state. ``a_inv_replay`` holds in every
+step of it.
+
+The ``invariants`` task, now on ``abc bmc3`` to depth 32, shows why. It
+fails in ``a_inv_tracker`` at step 18 of a trace from reset (169 s). A
+tracker leaves its wait for the read phase when its victim is resolved
+(``i_resolved_valid`` of ``dbl_mshr_wait``), before the mark of its
+install arrives, while the install is still on the pending list. The
+clause that a holding tracker past its wait holds no busy entry is
+therefore false on this RTL, and the clause that every pending install
+belongs to a waiting tracker has the same gap. Both must allow a tracker
+whose victim is resolved and whose install's seq the mark has not yet
+passed, and that was not written. No property of the requirements fails
+in that trace.
+The induction of property 1 is not closed.
+
+The ``pdr`` task (``abc pdr`` on properties 1 to 4, without the
+invariants) was run on this RTL on the bit-level cone of section 1.6 and
+stopped after 14 minutes, with ``abc`` cycling through the outputs at
+frames 13 to 19 and no result.
 
 One induction run with properties 2 to 4 included failed in ``a_one_tag``.
 Property 2 needs invariants that place every tag in
@@ -348,9 +428,9 @@ The table below sums up.
 ===  ========================================================================================
 No.  Status
 ===  ========================================================================================
-1    Bounded, depth 20 (``safety``), on the slice harness. No counterexample. Not proved: the induction of section 3.3 is not closed.
-2    Bounded, depth 20 (``safety``), on the slice harness. No counterexample. Not proved. No invariant yet ties a pending install to the absence of its address in the store (tracker search, merges and the placement of tags by the index function).
-3    Bounded, depth 20 (``safety``), on the slice harness. No counterexample, but no run reaches a hit (section 3.2).
+1    Bounded, depth 34 (``deep``) and depth 28 in CI (``safety``), on the slice harness, past the first hit (step 24) and the first eviction of a valid entry (step 27). No counterexample. Not proved: the induction of section 3.3 is not closed, and ``a_inv_tracker`` is false on this RTL.
+2    Bounded, depth 34 (``deep``) and depth 28 in CI (``safety``), on the slice harness. No counterexample. Not proved. No invariant yet ties a pending install to the absence of its address in the store (tracker search, merges and the placement of tags by the index function).
+3    Bounded, depth 34 (``deep``) and depth 28 in CI (``safety``), on the slice harness. No counterexample. Hits are reachable from step 24 and replayed hits by step 30 (section 3.2).
 4    Proved (unbounded, k-induction) on ``dbl_repl_draw`` at the formal, layout and full sizes, for both candidates. On the slice with two partitions (``a_install_region``), bounded at depth 15 (``deep`` with the partition script); the induction of section 3.4 has no result.
 5    Bounded, depth 20, ``BOUND`` = 12, memory answering at once, on the slice harness before this round's change. No counterexample. Not rerun. Not proved for a loaded slice, and R3 and R7 are not reached.
 ===  ========================================================================================
@@ -377,6 +457,7 @@ Assertion               Geometry       Check
 ``a_meta_to_tag``       formal         As property 1, scanning all 16 entries every cycle.
 ``a_one_tag``           formal         As property 2, over all 276 pairs of locations.
 ``a_hit_pointers``      all            On every hit, the tag at ``hit_loc`` names ``hit_fptr`` and the metadata points back.
+``a_access_bijection``  all            On every data read or write of a hit, the entry's metadata is valid and names a valid tag that names the entry and holds the request's domain and address.
 ``a_hit_domain``        all            On every hit, the tag holds the request's domain and address.
 ``a_draw_region``       all            As property 4 for the registered candidate, whenever a draw is taken.
 ``a_install_region``    all            As ``a_install_region`` of the slice harness, on every install that fires.
@@ -397,13 +478,23 @@ behind it, but no assertion checks ``o_draw_next_fptr`` at the unit output.
 fill (``a_gen_fill``), but not the agreement of its registered region counts
 with the bitmaps.
 
-``dbl_props`` was run with the testbench on the current RTL, built by
-``dv/run_tests.py`` for the formal size with the simulator, in the formal-size
-entries of ``smoke``, ``merge``, ``random_serial`` (seeds 1, 2 and 5) and
-``random_concurrent`` (seeds 1, 2, 5 and 6) of ``dv/tests/tests.list``. The
-nine tests passed, and no assertion of ``dbl_props`` failed. The layout-size
-and full-size entries of these tests were not run in this round, because
-their builds did not finish in the time available.
+The statements of properties 1 to 3 in ``dbl_props`` were compared with
+those of the slice harness on this RTL. They match, with two differences
+that make the simulation checks stronger, not weaker. ``a_hit_pointers`` also
+requires the way of ``hit_loc`` to be below 3, and ``a_access_bijection``
+checks every data access of a hit against the store copies, which the
+harness does not. The busy terms read the same pending list, whose entries
+keep the field order busy, claim, location.
+
+``dbl_props`` was run on this RTL with the testbench, built by
+``dv/run_tests.py`` for the formal size with the simulator, in the
+formal-size entries of ``smoke``, ``rw_basic``, ``evict_clean``,
+``evict_dirty`` (seeds 1 and 2), ``merge``, ``clean_inv``,
+``two_domains_same_addr``, ``random_serial`` (seeds 1 and 2),
+``random_concurrent`` (seeds 1 and 2) and ``r3_replay_miss`` of
+``dv/tests/tests.list``. The 13 tests passed, and no assertion of
+``dbl_props`` failed. The layout-size and full-size entries, where the
+store scans are left out, were not run.
 
 5. Findings
 ===========

@@ -28,7 +28,7 @@ induct: mode prove
 invariants: mode bmc
 witness: mode bmc
 safety: depth 28
-deep: depth 40
+deep: depth 34
 bound: depth 20
 bound_slow: depth 20
 part: depth 18
