@@ -12,7 +12,9 @@ module dbl_formal_top
   parameter bit          PARTS          = 1'b0,
   parameter bit          INDUCT         = 1'b0,
   parameter bit          BIJECTION_ONLY = 1'b0,
-  parameter bit          PARTITION_ONLY = 1'b0
+  parameter bit          PARTITION_ONLY = 1'b0,
+  parameter int unsigned REACH          = 0,
+  parameter bit          PAST_HOLDS     = 1'b0
 ) (
   input  logic                                i_clk,
 
@@ -45,6 +47,8 @@ module dbl_formal_top
   // ---------------------------------------------------------------------------
 
   // Reset is held in the first cycle only, so every trace starts from it.
+  // The constants are sampled from the inputs in that cycle and held, so
+  // no assumption is needed for them.
   logic                                       started_r = 1'b0;
   logic                                       rst_n;
   logic [INDEX_WORDS-1:0][INDEX_WORD_W-1:0]   table_r;
@@ -53,22 +57,16 @@ module dbl_formal_top
   logic [INDEX_WORDS-1:0][INDEX_WORD_W-1:0]   index_table;
 
   always_ff @(posedge i_clk) begin
-    started_r       <= 1'b1;
-    table_r         <= i_index_table;
-    watch_id_r      <= i_watch_id;
-    part1_regions_r <= i_part1_regions;
+    started_r <= 1'b1;
+    if (!started_r) begin
+      table_r         <= i_index_table;
+      watch_id_r      <= i_watch_id;
+      part1_regions_r <= i_part1_regions;
+    end
   end
 
   assign rst_n       = started_r;
-  assign index_table = i_index_table;
-
-  always_comb begin
-    if (started_r) begin
-      assume (i_index_table == table_r);
-      assume (i_watch_id == watch_id_r);
-      assume (i_part1_regions == part1_regions_r);
-    end
-  end
+  assign index_table = started_r ? table_r : i_index_table;
 
   // ---------------------------------------------------------------------------
   // Slice
@@ -496,6 +494,25 @@ module dbl_formal_top
   assign hit_ok   = hit_tag.valid && (hit_tag.dom == u_dut.u_tag.d_req_r.dom) &&
       (hit_tag.addr == u_dut.u_tag.d_req_r.addr) && (hit_tag.fptr == hit_fptr) &&
       hit_meta.valid && (hit_meta.rptr == hit_loc);
+
+  // Properties 1 to 3 as they stood in the previous cycle. A first
+  // counterexample holds them in every earlier cycle, so a bounded run may
+  // assume this without losing one.
+  logic store_ok;
+  logic store_ok_r;
+
+  assign store_ok = !stores_live ||
+      (tag_to_meta_ok && meta_to_tag_ok && unique_ok && (!hit_fire || hit_ok));
+
+  always_ff @(posedge i_clk) begin
+    store_ok_r <= store_ok;
+  end
+
+  if (PAST_HOLDS) begin : g_past
+    always_comb begin
+      if (started_r) assume (store_ok_r);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Victims inside the partition
@@ -1208,6 +1225,26 @@ module dbl_formal_top
 
     a_inv_lock :
     assert property (@(posedge i_clk) !stores_live || inv_lock_ok);
+
+    // A replay that the decision will not squash belongs to a tracker that
+    // still replays under the replay's generation
+    logic inv_replay_ok;
+
+    always_comb begin
+      trk_t owner;
+      logic live;
+      owner = u_dut.u_tag.d_req_r.trk;
+      live  = u_dut.u_tag.d_valid_r && u_dut.u_tag.d_req_r.replay &&
+          !u_dut.u_tag.d_search.squash && !u_dut.u_tag.d_fwd_primary_r;
+      inv_replay_ok = !live ||
+          (u_dut.u_mshr.u_trk.active_r[owner] && (u_dut.u_mshr.u_trk.phase_r[owner] == 4'd11) &&
+           (u_dut.u_mshr.u_trk.gen_r[owner] == u_dut.u_tag.d_req_r.gen) &&
+           !(u_dut.u_tag.dec_valid_r && (u_dut.u_tag.dec_r.trk == owner) &&
+             (u_dut.u_tag.dec_r.kind == DEC_REPLAY_PRIMARY)));
+    end
+
+    a_inv_replay :
+    assert property (@(posedge i_clk) !stores_live || inv_replay_ok);
   end else begin : g_no_induct
     assign inv_pend_ok     = 1'b1;
     assign inv_claim_ok    = 1'b1;
@@ -1334,36 +1371,58 @@ module dbl_formal_top
   end
 
   // Reach of the bounded runs
+  localparam int unsigned EVENTS = 10;
+
+  logic [EVENTS-1:0] reach_event;
+
+  assign reach_event[0] = stores_live && hit_fire;
+  assign reach_event[1] = stores_live && u_dut.u_repl.exec_evict;
+  assign reach_event[2] = started_r && awvalid && awready;
+  assign reach_event[3] = stores_live && u_dut.rel_done;
+  assign reach_event[4] = stores_live && hit_fire && u_dut.u_tag.d_req_r.replay;
+  assign reach_event[5] = started_r && rsp_valid && rsp_ready && rsp_last;
+  assign reach_event[6] = stores_live && u_dut.maint_retire;
+  assign reach_event[7] = stores_live && u_dut.u_tag.dec_valid_nxt &&
+      (u_dut.u_tag.dec_nxt.kind == DEC_REPLAY_PRIMARY);
+  assign reach_event[8] = stores_live && u_dut.u_tag.fire && u_dut.u_tag.give_up;
+  assign reach_event[9] = started_r && install_checked && (u_dut.u_tag.d_req_r.part == part_t'(1));
+
   c_hit :
-  cover property (@(posedge i_clk) stores_live && hit_fire);
+  cover property (@(posedge i_clk) reach_event[0]);
 
   c_evict :
-  cover property (@(posedge i_clk) stores_live && u_dut.u_repl.exec_evict);
+  cover property (@(posedge i_clk) reach_event[1]);
 
   c_writeback :
-  cover property (@(posedge i_clk) started_r && awvalid && awready);
+  cover property (@(posedge i_clk) reach_event[2]);
 
   c_release :
-  cover property (@(posedge i_clk) stores_live && u_dut.rel_done);
-
-  c_answer :
-  cover property (@(posedge i_clk) started_r && rsp_valid && rsp_ready && rsp_last);
-
-  c_install :
-  cover property (@(posedge i_clk) stores_live && u_dut.maint_retire);
-
-  c_part1_install :
-  cover property (@(posedge i_clk) started_r && install_checked && (u_dut.u_tag.d_req_r.part == part_t'(1)));
+  cover property (@(posedge i_clk) reach_event[3]);
 
   c_replay_hit :
-  cover property (@(posedge i_clk) stores_live && hit_fire && u_dut.u_tag.d_req_r.replay);
+  cover property (@(posedge i_clk) reach_event[4]);
+
+  c_answer :
+  cover property (@(posedge i_clk) reach_event[5]);
+
+  c_install :
+  cover property (@(posedge i_clk) reach_event[6]);
 
   c_replay_primary :
-  cover property (@(posedge i_clk) stores_live && u_dut.u_tag.dec_valid_nxt &&
-      (u_dut.u_tag.dec_nxt.kind == DEC_REPLAY_PRIMARY));
+  cover property (@(posedge i_clk) reach_event[7]);
 
   c_give_up :
-  cover property (@(posedge i_clk) stores_live && u_dut.u_tag.fire && u_dut.u_tag.give_up);
+  cover property (@(posedge i_clk) reach_event[8]);
+
+  c_part1_install :
+  cover property (@(posedge i_clk) reach_event[9]);
+
+  // With REACH = n, event n is asserted never to happen, so a bounded run on
+  // a bit-level engine returns its earliest trace as the counterexample.
+  if (REACH != 0) begin : g_reach
+    a_reach :
+    assert property (@(posedge i_clk) !reach_event[REACH-1]);
+  end
 
   if (MEM_LATENCY != 0) begin : g_bound
     a_answer_bound :
