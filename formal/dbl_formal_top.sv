@@ -516,27 +516,23 @@ module dbl_formal_top
   // Response bound
   // ---------------------------------------------------------------------------
 
-  logic             watch_start;
-  logic             watch_end;
-  logic             watch_r;
-  logic [AGE_W-1:0] watch_age_r;
-
-  assign watch_start = req_done && (req_id_r == watch_id_r);
-  assign watch_end   = rsp_valid && rsp_ready && rsp_last && (rsp_id == watch_id_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      watch_r     <= 1'b0;
-      watch_age_r <= '0;
-    end else if (watch_start) begin
-      watch_r     <= 1'b1;
-      watch_age_r <= '0;
-    end else if (watch_end) begin
-      watch_r <= 1'b0;
-    end else if (watch_r && (watch_age_r != '1)) begin
-      watch_age_r <= watch_age_r + 1'b1;
-    end
-  end
+  dbl_formal_bound #(
+    .ENABLE (MEM_LATENCY != 0),
+    .BOUND  (BOUND)
+  ) u_bound (
+    .i_clk        (i_clk),
+    .i_rst_n      (rst_n),
+    .i_watch_id   (watch_id_r),
+    .i_req_done   (req_done),
+    .i_req_id     (req_id_r),
+    .i_rsp_done   (rsp_valid && rsp_ready && rsp_last),
+    .i_rsp_id     (rsp_id),
+    .i_trk_active (u_dut.u_mshr.u_trk.active_r),
+    .i_dec_valid  (u_dut.u_tag.dec_valid_nxt),
+    .i_dec        (u_dut.u_tag.dec_nxt),
+    .i_give_up    (u_dut.u_tag.fire && u_dut.u_tag.give_up),
+    .i_give_up_id (u_dut.u_tag.d_req_r.id)
+  );
 
   // ---------------------------------------------------------------------------
   // Induction invariants
@@ -1364,10 +1360,5 @@ module dbl_formal_top
 
   c_give_up :
   cover property (@(posedge i_clk) stores_live && u_dut.u_tag.fire && u_dut.u_tag.give_up);
-
-  if (MEM_LATENCY != 0) begin : g_bound
-    a_answer_bound :
-    assert property (@(posedge i_clk) !(started_r && watch_r) || (32'(watch_age_r) < BOUND));
-  end
 
 endmodule

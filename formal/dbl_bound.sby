@@ -1,0 +1,80 @@
+# =============================================================================
+# dbl_bound.sby
+# Response bound runs of the slice
+# =============================================================================
+
+[tasks]
+reach slice
+bound slice
+bound_slow slice
+tag unit
+tag_reach unit
+
+[options]
+reach: mode cover
+bound: mode bmc
+bound_slow: mode bmc
+tag: mode prove
+tag_reach: mode cover
+reach: depth 40
+bound: depth 30
+bound_slow: depth 30
+tag_reach: depth 16
+timeout 3600
+
+[engines]
+~tag: smtbmc bitwuzla
+tag: abc pdr
+
+[script]
+reach: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1
+bound: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1 -G BOUND=12
+bound_slow: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=3 -G BOUND=16
+slice: prep -top dbl_formal_top
+unit: read_slang -f tag.f --top dbl_tag_bound_top
+unit: prep -top dbl_tag_bound_top
+memory_map t:$mem_v2 r:WIDTH<200 %i
+# Only the checks of the bound checker and the two cover points of the
+# replay and give-up paths are kept.
+slice: chformal -assert -remove dbl_formal_top/* dbl_formal_top/u_bound.* %d
+slice: chformal -cover -remove dbl_formal_top/* dbl_formal_top/u_bound.* %d dbl_formal_top/c_replay_primary %d dbl_formal_top/c_give_up %d
+
+[files]
+files.f
+tag.f
+rtl/dbl_pkg.sv          ../rtl/dbl_pkg.sv
+rtl/lib/dbl_fifo.sv     ../rtl/lib/dbl_fifo.sv
+rtl/dbl_ingress_pool.sv   ../rtl/dbl_ingress_pool.sv
+rtl/dbl_ingress_queue.sv  ../rtl/dbl_ingress_queue.sv
+rtl/dbl_ingress_credit.sv ../rtl/dbl_ingress_credit.sv
+rtl/dbl_ingress_arb.sv    ../rtl/dbl_ingress_arb.sv
+rtl/dbl_ingress_out.sv    ../rtl/dbl_ingress_out.sv
+rtl/dbl_ingress.sv      ../rtl/dbl_ingress.sv
+rtl/dbl_idx_refresh.sv  ../rtl/dbl_idx_refresh.sv
+rtl/dbl_idx.sv          ../rtl/dbl_idx.sv
+rtl/dbl_tag_ram.sv      ../rtl/dbl_tag_ram.sv
+rtl/dbl_tag_cmp.sv      ../rtl/dbl_tag_cmp.sv
+rtl/dbl_tag_conf.sv     ../rtl/dbl_tag_conf.sv
+rtl/dbl_tag.sv          ../rtl/dbl_tag.sv
+rtl/dbl_repl_draw.sv    ../rtl/dbl_repl_draw.sv
+rtl/dbl_repl.sv         ../rtl/dbl_repl.sv
+rtl/dbl_mshr_chain.sv   ../rtl/dbl_mshr_chain.sv
+rtl/dbl_mshr_wait.sv    ../rtl/dbl_mshr_wait.sv
+rtl/dbl_mshr_read.sv    ../rtl/dbl_mshr_read.sv
+rtl/dbl_mshr_cmd.sv     ../rtl/dbl_mshr_cmd.sv
+rtl/dbl_mshr_retire.sv  ../rtl/dbl_mshr_retire.sv
+rtl/dbl_mshr_trk.sv     ../rtl/dbl_mshr_trk.sv
+rtl/dbl_mshr_wbb.sv     ../rtl/dbl_mshr_wbb.sv
+rtl/dbl_mshr.sv         ../rtl/dbl_mshr.sv
+rtl/dbl_data_rsp.sv     ../rtl/dbl_data_rsp.sv
+rtl/dbl_data.sv         ../rtl/dbl_data.sv
+rtl/dbl_csr_walk.sv     ../rtl/dbl_csr_walk.sv
+rtl/dbl_csr.sv          ../rtl/dbl_csr.sv
+rtl/dbl_top.sv          ../rtl/dbl_top.sv
+formal/dbl_formal_pkg.sv  dbl_formal_pkg.sv
+formal/lib/dbl_ram_sp.sv  lib/dbl_ram_sp.sv
+formal/lib/dbl_ram_2p.sv  lib/dbl_ram_2p.sv
+formal/lib/dbl_perm.sv    lib/dbl_perm.sv
+formal/dbl_formal_bound.sv  dbl_formal_bound.sv
+formal/dbl_formal_top.sv  dbl_formal_top.sv
+formal/dbl_tag_bound_top.sv  dbl_tag_bound_top.sv
