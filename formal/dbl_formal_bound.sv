@@ -61,8 +61,6 @@ module dbl_formal_bound
   logic             watch_end;
   logic             watch_r;
   logic [AGE_W-1:0] watch_age_r;
-  logic             watch_primary_r;
-  logic             watch_give_up_r;
   logic             watch_primary;
   logic             watch_give_up;
 
@@ -73,20 +71,15 @@ module dbl_formal_bound
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      watch_r         <= 1'b0;
-      watch_age_r     <= '0;
-      watch_primary_r <= 1'b0;
-      watch_give_up_r <= 1'b0;
+      watch_r     <= 1'b0;
+      watch_age_r <= '0;
     end else if (watch_start) begin
-      watch_r         <= 1'b1;
-      watch_age_r     <= '0;
-      watch_primary_r <= 1'b0;
-      watch_give_up_r <= 1'b0;
-    end else begin
-      if (watch_end) watch_r <= 1'b0;
-      else if (watch_r && (watch_age_r != '1)) watch_age_r <= watch_age_r + 1'b1;
-      if (watch_r && watch_primary) watch_primary_r <= 1'b1;
-      if (watch_r && watch_give_up) watch_give_up_r <= 1'b1;
+      watch_r     <= 1'b1;
+      watch_age_r <= '0;
+    end else if (watch_end) begin
+      watch_r <= 1'b0;
+    end else if (watch_r && (watch_age_r != '1)) begin
+      watch_age_r <= watch_age_r + 1'b1;
     end
   end
 
@@ -113,11 +106,5 @@ module dbl_formal_bound
 
   c_watch_give_up :
   cover property (@(posedge i_clk) i_rst_n && watch_r && watch_give_up);
-
-  c_watch_primary_answer :
-  cover property (@(posedge i_clk) i_rst_n && watch_r && watch_end && watch_primary_r);
-
-  c_watch_give_up_answer :
-  cover property (@(posedge i_clk) i_rst_n && watch_r && watch_end && watch_give_up_r);
 
 endmodule

@@ -7,17 +7,20 @@ FORMAL_DIR      = $(BUILD)/formal
 FORMAL_TIMEOUT ?= 3600
 
 # sby file and task of every run
-FORMAL_RUNS    := dbl_draw:formal dbl_draw:layout dbl_draw:full \
-                  dbl_formal:safety dbl_formal:bound
+FORMAL_RUNS      := dbl_draw:formal dbl_draw:layout dbl_draw:full \
+                    dbl_formal:safety dbl_bound:tag dbl_bound:bound
 
-.PHONY: formal
+# Runs too long for CI
+FORMAL_DEEP_RUNS := dbl_bound:reach dbl_bound:bound_deep
+
+.PHONY: formal formal-deep
 
 # A run passes only when sby reports PASS. FAIL, UNKNOWN, ERROR, TIMEOUT or a
 # missing status file fail the target, so an undecided proof never passes.
-formal:
+define run_formal
 	@mkdir -p $(FORMAL_DIR)
 	@status=0; \
-	for run in $(FORMAL_RUNS); do \
+	for run in $(1); do \
 	  file=$${run%%:*}; task=$${run##*:}; name=$${file#dbl_}_$$task; \
 	  dir=$(CURDIR)/$(FORMAL_DIR)/$$name; log=$(CURDIR)/$(FORMAL_DIR)/$$name.log; \
 	  start=$$(date +%s); \
@@ -28,6 +31,8 @@ formal:
 	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$dir/config.sby 2>/dev/null); \
 	  if [ "$$result" = PASS ] && [ "$$mode" = prove ]; then \
 	    echo "formal $$name: proved ($$seconds s)"; \
+	  elif [ "$$result" = PASS ] && [ "$$mode" = cover ]; then \
+	    echo "formal $$name: every cover reached within depth $$depth ($$seconds s)"; \
 	  elif [ "$$result" = PASS ]; then \
 	    echo "formal $$name: bounded, depth $$depth, no counterexample ($$seconds s)"; \
 	  else \
@@ -37,3 +42,10 @@ formal:
 	  fi; \
 	done; \
 	exit $$status
+endef
+
+formal:
+	$(call run_formal,$(FORMAL_RUNS))
+
+formal-deep:
+	$(call run_formal,$(FORMAL_DEEP_RUNS))

@@ -7,9 +7,9 @@ module dbl_props
   import dbl_pkg::*;
 #(
   parameter int unsigned PEND_DEPTH     = 8,
-  // Saturating tests queue a full pool behind two write-back entries at the
-  // formal size, so one requester ID can wait several thousand cycles while
-  // memory answers. The bound catches a lost request, not a slow one.
+  // At most 64 pooled requests are ahead of any request, and each holds it
+  // for less than 1024 cycles at the slowest test memory (400 cycles per
+  // read or write round trip), so 64 x 1024 covers every size.
   parameter int unsigned RESPONSE_BOUND = 65536
 ) (
   input  logic                            i_clk,
