@@ -17,7 +17,7 @@ bound_deep: mode bmc
 tag: mode prove
 tag_reach: mode cover
 reach: depth 26
-bound: depth 30
+bound: depth 33
 bound_deep: depth 38
 tag_reach: depth 16
 timeout 3600

@@ -8,10 +8,10 @@ FORMAL_TIMEOUT ?= 3600
 
 # sby file and task of every run
 FORMAL_RUNS      := dbl_draw:formal dbl_draw:layout dbl_draw:full \
-                    dbl_formal:safety dbl_bound:tag dbl_bound:bound
+                    dbl_formal:safety dbl_bound:tag
 
 # Runs too long for CI
-FORMAL_DEEP_RUNS := dbl_bound:reach dbl_bound:bound_deep
+FORMAL_DEEP_RUNS := dbl_bound:reach dbl_bound:bound dbl_bound:bound_deep
 
 .PHONY: formal formal-deep
 
