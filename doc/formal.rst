@@ -348,27 +348,30 @@ Read miss, T_m                              19 + 3M     Sum of the four terms ab
 Four locked draws (R7)                      8           One or two cycles per redraw
 Replay to its decision (R3)                 7           Admission 2, index 2, tag stage 3
 One write-back entry, T_w + 4               3M + 5      AW, two W beats and B within M each, four cycles of upkeep
+Own replay and merge of a partial Write     12          Replay 7, merge two cycles after the read, response 3
 One response ahead in the buffer            2           Two beats
 ==========================================  ==========  =====================================================================
 
 A request alone misses in at most T_m. The R7 path adds the four draws and
 then reads uncached, T_m + 8. A waiter on the R3 path waits for its primary's
 answer (at most T_m after it is taken), replays and then misses as the new
-primary, 39 + 6M in all. A dirty victim waits for the two write-back entries,
+primary, 39 + 6M in all. A partial Write replays its own slot after the fill
+and merges its bytes, 12 more on either path, so the longest path of one
+request is 51 + 6M. A dirty victim waits for the two write-back entries,
 which write-backs of earlier requests can still hold, 2(3M + 5). Every other
 request in the pool while the watched one waits, older or younger, can hold
 the decision stage, a tracker, the write-back entries and memory, and its
 response can be written to the response buffer first, which leaves in write
-order. Each adds at most T_m + 8 + 3M + 5 + 2 = 34 + 6M cycles. A request
-that shares the pool with k others is therefore answered within 49 + 12M +
-k(34 + 6M) cycles, 61 + 40k at M = 1 and 301 cycles with the six other
+order. Each adds at most T_m + 8 + 12 + 3M + 5 + 2 = 46 + 6M cycles. A
+request that shares the pool with k others is therefore answered within 61 +
+12M + k(46 + 6M) cycles, 73 + 52k at M = 1 and 385 cycles with the six other
 requests the pool can hold. The sum leaves out relocation moves and
 maintenance stalls of the tag stage, and its terms are taken from the design
 description and from traces, not proved.
 
 That figure cannot be checked on the slice. The first request is taken at
 step 7, and a pass at depth D covers only the requests taken at step D -
-``BOUND`` - 2 or earlier, so a run would have to be 70 steps deep before it
+``BOUND`` - 2 or earlier, so a run would have to be 82 steps deep before it
 stated anything at M = 1. The runs below reach depth 38 at most. They check
 ``BOUND`` = 24, below the derived figure for every k, so a pass states more
 for the requests it covers.
@@ -385,7 +388,7 @@ Task              Harness     Mode      Depth  Result                           
 ``tag_reach``     tag stage   cover     16     ``c_replay_primary`` at step 8, ``c_give_up`` at step 11              5 s
 ``reach``         slice       cover     26     Every cover reached (below)                                           512 s
 ``bound``         slice       BMC       33     No counterexample for ``BOUND`` = 24                                  1110 s
-``bound_deep``    slice       BMC       38     None through step 32, stopped in step 33 by its time limit            3600 s
+``bound_deep``    slice       BMC       38     Fails at step 33                                                      2412 s
 ``bound``, 22     slice       BMC       31     Fails at step 30                                                      595 s
 ``bound``, 16     slice       BMC       30     Fails at step 24                                                      183 s
 ================  ==========  ========  =====  ====================================================================  ======
@@ -406,11 +409,15 @@ gives up (R7) at step 8, the loaded request at step 9 behind two open
 requests, and the waiter that becomes its tracker's primary after a
 Clean-Invalidate miss (R3) at step 10, also behind two open requests.
 
-The ``bound`` run at depth 33 covers only the first request. The
-``bound_deep`` run got no further, because its solver did not finish step 33,
-the first step at which a request taken at step 8, such as the R7 request,
-could reach 24 cycles. A request taken while all four trackers are active
-(step 18) lies beyond every run.
+The ``bound`` run at depth 33 covers only requests taken at step 7, the
+earliest a one-beat request can be taken. The ``bound_deep`` run fails at
+step 33 on the first request, a partial Write miss whose last beat is taken at
+step 8. It waits 24 cycles because it replays its own slot after the fill and
+merges its bytes (section 7.4 of the design description), a term the sum
+above includes and ``BOUND`` = 24 does not. The failure is expected from the
+derivation and is not a defect. No run with a larger ``BOUND`` was made, so no
+slice pass covers the R3 or R7 request (taken at steps 8 and 10) or a request
+taken while all four trackers are active (step 18).
 
 The tag stage harness (``formal/dbl_tag_bound_top.sv``) drives ``dbl_tag``
 alone from free inputs and proves the assertions of the table below without
@@ -450,7 +457,7 @@ No.  Status
 2    Bounded, depth 20 (``safety``), on the slice harness. No counterexample. Not proved. No invariant yet ties a pending install to the absence of its address in the store (tracker search, merges and the placement of tags by the index function).
 3    Bounded, depth 20 (``safety``), on the slice harness. No counterexample, but no run reaches a hit (section 3.2).
 4    Proved (unbounded, k-induction) on ``dbl_repl_draw`` at the formal, layout and full sizes, for both candidates. On the slice with two partitions (``a_install_region``), bounded at depth 15 (``deep`` with the partition script); the induction of section 3.4 has no result.
-5    Bounded on the slice at M = 1 (``BOUND`` = 24, depth 33), which covers only the first request. The deeper run did not finish step 33, so no slice pass covers a request on the R3 or R7 path. The R3 and R7 paths are reached on the slice, and their terms are proved without a depth limit on the tag stage. The derived bound, 61 + 40k cycles at M = 1 for a request that shares the pool with k others, is not proved.
+5    Bounded on the slice at M = 1 (``BOUND`` = 24, depth 33), which covers only the first request. The deeper run fails for ``BOUND`` = 24 on a partial Write, as the derivation expects, so no slice pass covers a request on the R3 or R7 path. The R3 and R7 paths are reached on the slice, and their terms are proved without a depth limit on the tag stage. The derived bound, 73 + 52k cycles at M = 1 for a request that shares the pool with k others, is not proved.
 ===  ========================================================================================
 
 The depth-20 figures come from the runs of section 3.1, made on this RTL
