@@ -209,8 +209,8 @@ No.    Cover                            Event
 10     ``c_part1_install``              An install of partition 1 fires (``PARTS`` only).
 11     ``c_watch_answer``               The watched request of ``dbl_formal_bound`` is answered.
 12     ``c_watch_loaded``               The watched request is taken while two or more other requests are open.
-13     ``c_watch_trackers_full``The     watched request is taken while all four trackers are active.
-14     ``c_watch_replay_primary``The    watched request misses on replay and becomes its tracker's primary.
+13     ``c_watch_trackers_full``        The watched request is taken while all four trackers are active.
+14     ``c_watch_replay_primary``       The watched request misses on replay and becomes its tracker's primary.
 15     ``c_watch_give_up``              The watched request is served uncached after four locked draws.
 =====  ===============================  ======================================================================
 
