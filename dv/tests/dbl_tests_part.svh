@@ -1460,6 +1460,598 @@ task test_part_victim_stats();
 endtask
 
 // -----------------------------------------------------------------------------
+// Conflict choice while the partition's bitmap changes
+// -----------------------------------------------------------------------------
+
+localparam int       CHOICE_PART = 1;
+localparam ref_dom_t CHOICE_DOM  = 8'd6;
+localparam int       CHOICE_TAG  = 167;
+
+// Access-phase cycle of the PART_REGIONS write minus the decision cycle of the
+// conflict, swept by the rounds. Much earlier writes could let the walker
+// reach a tag of the conflict's sets before the conflict is looked up.
+localparam int CHOICE_OFFSETS[12] = '{-8, -7, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3};
+localparam int CHOICE_REACH_MIN   = -6;
+localparam int CHOICE_REACH_MAX   = 2;
+localparam int CHOICE_REACH_COUNT = 8;
+
+// First guess of the cycles from the start edge to the decision, less the two
+// APB phases
+localparam int CHOICE_LEAD = 13;
+
+// Walked lines read again per round
+localparam int CHOICE_REREAD = 8;
+
+longint choice_dec_at[longint];
+bit     choice_watch_on;
+
+// First decision cycle of each accepted request
+task choice_dec_watch();
+  int id;
+  forever begin
+    @(posedge vif.clk);
+    if (!vif.rst_n) continue;
+    id = int'(vif.dec_id);
+    if (vif.dec_fire && inflight.exists(id) && inflight[id].seq != 0 &&
+        !choice_dec_at.exists(inflight[id].seq))
+      choice_dec_at[inflight[id].seq] = vif.cycle;
+  end
+endtask
+
+task start_choice_watch();
+  if (choice_watch_on) return;
+  choice_watch_on = 1;
+  fork
+    choice_dec_watch();
+  join_none
+endtask
+
+// PART_REGIONS write that returns the cycle of its access phase
+task regions_write_timed(int part, logic [15:0] bitmap, output longint access);
+  vif.apb_psel <= 1;
+  vif.apb_penable <= 0;
+  vif.apb_pwrite <= 1;
+  vif.apb_paddr <= REG_PART_REGIONS + 16'(16 * part);
+  vif.apb_pwdata <= {16'd0, bitmap};
+  vif.apb_pstrb <= 4'hF;
+  vif.apb_pprot <= 3'b000;
+  @(posedge vif.clk);
+  vif.apb_penable <= 1;
+  @(posedge vif.clk);
+  access = vif.cycle;
+  if (!vif.apb_pready) fail("wait state on a PART_REGIONS write");
+  if (vif.apb_pslverr) fail($sformatf("PART_REGIONS[%0d] write of %04h refused", part, bitmap));
+  vif.apb_psel <= 0;
+  vif.apb_penable <= 0;
+endtask
+
+// Requester tag chosen by the test, so a decision of the walker is not taken
+// for the request's own
+task send_tagged(ref_req r, int id);
+  if (inflight.exists(id)) begin
+    fail($sformatf("requester tag %0d already in flight", id));
+    return;
+  end
+  r.id = 8'(id);
+  r.exp_beats = rsp_beats(r.op);
+  inflight[id] = r;
+  review_batch.push_back(r);
+  drv_q.push_back(r);
+endtask
+
+// Valid tags of the two sets in usable ways
+function void set_tags(int s0, int s1, output ref_addr_t addrs[$], output ref_dom_t doms[$],
+                       output int entries[$]);
+  int i;
+  addrs.delete();
+  doms.delete();
+  entries.delete();
+  for (int s = 0; s < 2; s++) begin
+    i = (s == 0) ? s0 : s1;
+    for (int w = 0; w < model.usable_ways; w++) begin
+      if (!model.tag_valid[s][i][w]) continue;
+      addrs.push_back(model.tag_addr[s][i][w]);
+      doms.push_back(model.tag_dom[s][i][w]);
+      entries.push_back(model.tag_fptr[s][i][w]);
+    end
+  end
+endfunction
+
+// Shapes the two sets of Y until its conflict choice takes an entry of one
+// region of the partition while another region still offers a candidate. The
+// outcomes with the old and the new bitmap are kept in two model copies.
+task shape_choice(ref_req y, output int region, output ref_model old_model,
+                  output ref_model new_model, output ref_pred po, output ref_pred pn);
+  ref_addr_t addrs[$];
+  ref_dom_t doms[$];
+  int entries[$];
+  int pick[$];
+  logic [15:0] bitmap;
+  int s0;
+  int s1;
+  int k;
+  s0 = model.set_index(0, y.dom, y.addr);
+  s1 = model.set_index(1, y.dom, y.addr);
+  bitmap = model.part_regions[CHOICE_PART];
+  for (int n = 0; n < 80 * WAYS; n++) begin
+    if (!sets_full(model, y.dom, y.addr)) begin
+      if ($urandom_range(3) == 0) check_write(pair_addr(8'd0, s0, s1), 8'd0, rand_line());
+      else check_write(pair_addr(y.dom, s0, s1), y.dom, rand_line());
+      continue;
+    end
+
+    old_model = new model;
+    po = old_model.predict(y);
+    region = po.conflict_evict ? region_of(po.entry) : 0;
+    new_model = new model;
+    new_model.part_regions[CHOICE_PART] = bitmap & ~(16'h1 << region);
+    pn = new_model.predict(y);
+    if (po.conflict_evict && !po.relocated && pn.conflict_evict) return;
+
+    // A tag that offers no candidate after the removal leaves, or the
+    // generator moves on
+    set_tags(s0, s1, addrs, doms, entries);
+    pick.delete();
+    foreach (entries[i]) begin
+      if (po.uncached && !bitmap[region_of(entries[i])]) pick.push_back(i);
+      if (po.conflict_evict && !pn.conflict_evict && region_of(entries[i]) == region)
+        pick.push_back(i);
+    end
+    if (pick.size() > 0) begin
+      k = pick[$urandom_range(pick.size() - 1)];
+      check_serial(mk(REF_CLEAN_INV, addrs[k], doms[k]));
+    end else begin
+      filler_write(y.dom, '{s0}, '{s1});
+    end
+  end
+  fail("stimulus: the conflict never took an entry of a region that could be removed");
+  finish_test();
+endtask
+
+task choice_restart();
+  bring_up();
+  sync_model_memory();
+  set_memory(20);
+  set_mode(WAYS, 0, plusarg_int("RELOC", 0));
+  set_regions(0, 16'h00FF);
+  set_regions(CHOICE_PART, (ENTRIES < 64) ? 16'hFF00 : 16'h0700);
+  set_domain_part(CHOICE_DOM, CHOICE_PART);
+  fill_lines(CHOICE_DOM, (ENTRIES < 64) ? 6 : 48);
+  fill_lines(8'd0, (ENTRIES < 64) ? 4 : 24);
+endtask
+
+task test_conflict_region_removed();
+  ref_model old_model;
+  ref_model new_model;
+  ref_pred po;
+  ref_pred pn;
+  ref_pred p;
+  ref_pred pw;
+  ref_req y;
+  ref_req r;
+  ref_req walk;
+  ref_addr_t addrs[$];
+  ref_dom_t doms[$];
+  logic [15:0] owned;
+  longint access;
+  longint decided;
+  int region;
+  int seen;
+  int prior;
+  int rounds;
+  int offset;
+  int measured;
+  int delay;
+  int op;
+  int dirty;
+  int k;
+  int lead[4];
+  int late_rounds;
+  bit reached[int];
+  int lowest;
+  int highest;
+  bit fault;
+  // Every faulty offset is reported with up to two errors
+  error_limit = 40;
+  start_choice_watch();
+  start_install_clock();
+  choice_restart();
+  foreach (lead[i]) lead[i] = CHOICE_LEAD;
+  rounds = plusarg_int("ROUNDS", 2 * $size(CHOICE_OFFSETS));
+  late_rounds = 0;
+
+  for (int round = 0; round < rounds; round++) begin
+    offset = CHOICE_OFFSETS[round%$size(CHOICE_OFFSETS)];
+    op = round % 4;
+    case (op)
+      0: y = mk(REF_READ, fresh_addr(CHOICE_DOM), CHOICE_DOM);
+      1: y = mk(REF_WRITE, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line(), rand_partial_be());
+      2: y = mk(REF_WRITE, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line());
+      default: y = mk(REF_STASH, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line(), rand_be());
+    endcase
+    shape_choice(y, region, old_model, new_model, po, pn);
+    owned = model.part_regions[CHOICE_PART];
+    y.exp_status = po.status;
+    y.exp_check = po.check_data ? CHECK_EXACT : CHECK_NONE;
+    y.exp_data = po.data;
+
+    // Conflict and region removal started from one edge
+    delay = offset + lead[op];
+    prior = dbl_stats_pkg::install_log.size();
+    start_batch();
+    @(posedge vif.clk);
+    fork
+      begin
+        if (delay < 0) repeat (-delay) @(posedge vif.clk);
+        send_tagged(y, CHOICE_TAG);
+      end
+      begin
+        if (delay > 0) repeat (delay) @(posedge vif.clk);
+        regions_write_timed(CHOICE_PART, owned & ~(16'h1 << region), access);
+      end
+    join
+    wait_done(y);
+    decided = choice_dec_at.exists(y.seq) ? choice_dec_at[y.seq] : -1;
+    measured = int'(access - decided);
+    if (decided >= 0) begin
+      lead[op] += offset - measured;
+      reached[measured] = 1;
+    end
+
+    seen = -1;
+    for (int i = prior; i < dbl_stats_pkg::install_log.size(); i++)
+      if (dbl_stats_pkg::install_log[i].addr == y.addr && dbl_stats_pkg::install_log[i].dom == y.dom)
+        seen = dbl_stats_pkg::install_log[i].fptr;
+    $display("round %0d: op %0d accepted at %0d, write access at %0d, decision at %0d (offset %0d), region %0d removed, choice entry %0d before and %0d after, installed into %0d",
+             round, y.op, y.accept_cycle, access, decided, measured, region, po.entry, pn.entry,
+             seen);
+
+    // From the cycle after the access phase only the new bitmap may be used
+    fault = 0;
+    if (decided < 0) begin
+      fail("no decision seen for the conflict");
+    end else if (decided > access) begin
+      late_rounds++;
+      if (seen == po.entry) begin
+        fault = 1;
+        fail($sformatf("conflict decided %0d cycles after the access phase of the PART_REGIONS write installs into entry %0d of removed region %0d, expected entry %0d: %s",
+                       decided - access, seen, region, pn.entry, y.show()));
+      end else if (seen != pn.entry) begin
+        fail($sformatf("conflict installs into entry %0d, model picks %0d without region %0d: %s",
+                       seen, pn.entry, region, y.show()));
+      end
+    end else if (seen != po.entry && seen != pn.entry) begin
+      fail($sformatf("conflict installs into entry %0d, model picks %0d with region %0d or %0d without: %s",
+                     seen, po.entry, region, pn.entry, y.show()));
+    end
+
+    // The walk may have passed the entry before the late install, so the line
+    // is read once more and the slice is reset to go on with the sweep
+    if (fault) begin
+      wait_walk_done();
+      wait_idle(40000);
+      mem.clear_logs();
+      r = mk(REF_READ, y.addr, y.dom);
+      send(r);
+      wait_done(r);
+      wait_idle();
+      if (count_reads(y.addr) == 0)
+        fail($sformatf("line %011h of domain %0d still hits after the walk of region %0d, from entry %0d",
+                       y.addr, y.dom, region, seen));
+      choice_restart();
+      continue;
+    end
+
+    if (seen == po.entry) begin
+      model = old_model;
+      p = po;
+    end else begin
+      model = new_model;
+      p = pn;
+    end
+    model.part_regions[CHOICE_PART] = owned & ~(16'h1 << region);
+    model.hitmiss_known = 0;
+    y.pred = p;
+
+    // Walk of the removed region, with the lines it holds after the conflict
+    region_lines(region, addrs, doms, dirty);
+    pw = new();
+    model.walk_region(region, pw);
+    walk = mk(REF_CLEAN_INV, '0, '0);
+    walk.pred = pw;
+    review_batch.push_back(walk);
+    wait_walk_done();
+    finish_batch();
+
+    // Walked lines, the conflict's line and both candidate victims read back
+    for (int n = 0; n < CHOICE_REREAD && addrs.size() > 0; n++) begin
+      k = $urandom_range(addrs.size() - 1);
+      r = mk(REF_READ, addrs[k], doms[k]);
+      serial_entry(r);
+      if (r.pred.hit && addrs[k] != y.addr)
+        fail($sformatf("model still holds walked line %011h", addrs[k]));
+      addrs.delete(k);
+      doms.delete(k);
+    end
+    serial_entry(mk(REF_READ, y.addr, y.dom));
+    serial_entry(mk(REF_READ, po.victim_addr, po.victim_dom));
+    serial_entry(mk(REF_READ, pn.victim_addr, pn.victim_dom));
+    compare_memory();
+    check_counters();
+    set_regions(CHOICE_PART, owned);
+  end
+
+  // The write can move the decision by a cycle, so a few offsets may be missed
+  lowest = 0;
+  highest = 0;
+  void'(reached.first(lowest));
+  void'(reached.last(highest));
+  if (reached.size() < CHOICE_REACH_COUNT || lowest > CHOICE_REACH_MIN ||
+      highest < CHOICE_REACH_MAX)
+    fail($sformatf("stimulus: writes reached %0d offsets from %0d to %0d", reached.size(),
+                   lowest, highest));
+  if (late_rounds == 0) fail("stimulus: no conflict decided after the write");
+  conflict_counters_expect('{8'd0, CHOICE_DOM});
+endtask
+
+// -----------------------------------------------------------------------------
+// Conflict of a partition without regions behind another partition's hit
+// -----------------------------------------------------------------------------
+
+localparam int       EMPTY_PART = 2;
+localparam ref_dom_t EMPTY_DOM  = 8'd5;
+
+// Tags of X's sets read back per round
+localparam int EMPTY_REREAD = 8;
+
+// Line of the domain held outside the two sets and not in the list
+function bit held_line(ref_model m, ref_dom_t dom, int s0, int s1, ref_addr_t avoid[$],
+                       output ref_addr_t a);
+  ref_addr_t found[$];
+  ref_addr_t b;
+  int s;
+  for (int e = 0; e < ENTRIES; e++) begin
+    if (!m.ent_valid[e]) continue;
+    s = m.ent_skew[e];
+    if (m.tag_dom[s][m.ent_set[e]][m.ent_way[e]] != dom) continue;
+    if (m.ent_set[e] == ((s == 0) ? s0 : s1)) continue;
+    b = m.tag_addr[s][m.ent_set[e]][m.ent_way[e]];
+    if (b inside {avoid}) continue;
+    found.push_back(b);
+  end
+  if (found.size() == 0) return 0;
+  a = found[$urandom_range(found.size() - 1)];
+  return 1;
+endfunction
+
+// Both sets of X filled with lines of partitions 0 and 1
+task empty_shape(ref_addr_t x);
+  ref_dom_t d;
+  int s0;
+  int s1;
+  s0 = model.set_index(0, EMPTY_DOM, x);
+  s1 = model.set_index(1, EMPTY_DOM, x);
+  for (int n = 0; n < 16 * WAYS && !sets_full(model, EMPTY_DOM, x); n++) begin
+    d = (n % 2) ? 8'd3 : 8'd1;
+    check_write(pair_addr(d, s0, s1), d, rand_line());
+  end
+  if (!sets_full(model, EMPTY_DOM, x)) begin
+    fail("stimulus: the sets of the empty partition's line never filled");
+    finish_test();
+  end
+endtask
+
+// Miss M of the installing partition, its hit or Clean-Invalidate H, X, and
+// misses of both partitions behind. Returns 0 when a draw of the batch could be
+// locked, or when M's victim or H's line lies in X's sets.
+function bit empty_batch(int round, ref_dom_t dom, ref_dom_t other, ref_addr_t x,
+                         output ref_req q[$]);
+  ref_model copy;
+  ref_pred pm;
+  ref_req m;
+  ref_req h;
+  ref_req xr;
+  ref_addr_t a;
+  ref_addr_t avoid[$];
+  int s0;
+  int s1;
+  s0 = model.set_index(0, EMPTY_DOM, x);
+  s1 = model.set_index(1, EMPTY_DOM, x);
+  q.delete();
+  case ((round / 16) % 4)
+    0: m = mk(REF_READ, fresh_addr(dom), dom);
+    1: m = mk(REF_WRITE, fresh_addr(dom), dom, rand_line());
+    2: m = mk(REF_READ, pair_addr(dom, s0, s1), dom);
+    default: m = mk(REF_WRITE, pair_addr(dom, s0, s1), dom, rand_line(), rand_partial_be());
+  endcase
+  copy = new model;
+  pm = copy.predict(m);
+  if (!pm.install || !sets_full(copy, EMPTY_DOM, x)) return 0;
+  avoid.push_back(m.addr);
+
+  case ((round / 4) % 4)
+    0: begin
+      if (!held_line(copy, dom, s0, s1, avoid, a)) return 0;
+      h = mk(REF_READ, a, dom);
+    end
+    1: begin
+      if (!held_line(copy, dom, s0, s1, avoid, a)) return 0;
+      h = mk(REF_WRITE, a, dom, rand_line(), rand_partial_be());
+    end
+    2: begin
+      if (!held_line(copy, dom, s0, s1, avoid, a)) return 0;
+      h = mk(REF_CLEAN_INV, a, dom);
+    end
+    default: h = mk(REF_CLEAN_INV, fresh_addr(dom), dom);
+  endcase
+
+  case ((round + round / 4) % 4)
+    0: xr = mk(REF_READ, x, EMPTY_DOM);
+    1: xr = mk(REF_WRITE, x, EMPTY_DOM, rand_line(), rand_partial_be());
+    2: xr = mk(REF_WRITE, x, EMPTY_DOM, rand_line());
+    default: xr = mk(REF_STASH, x, EMPTY_DOM, rand_line(), rand_be());
+  endcase
+
+  q.push_back(m);
+  q.push_back(h);
+  q.push_back(xr);
+  if ((round / 2 + round / 8) % 2) q.push_back(mk(REF_READ, pair_addr(dom, s0, s1), dom));
+  else q.push_back(mk(REF_READ, fresh_addr(dom), dom));
+
+  // Four trackers at the formal size: a fifth request would wait for a credit,
+  // and admission could then reorder the two partitions' installs
+  if (TRACKERS > 4) q.push_back(mk(REF_WRITE, fresh_addr(other), other, rand_line()));
+  return !batch_may_lock(q);
+endfunction
+
+// Install commands of a batch against the installs the model predicts. A
+// wrong entry is looked up among the neighbouring generator outputs.
+function void check_batch_installs(int prior, ref_req q[$], longint outputs_before[$]);
+  bit used[int];
+  int found;
+  int last;
+  int drawn;
+  string near;
+  logic [15:0] bitmap;
+  last = dbl_stats_pkg::install_log.size();
+  for (int i = prior; i < last; i++)
+    if (model.domain_part[dbl_stats_pkg::install_log[i].dom] == EMPTY_PART)
+      fail($sformatf("install of %011h for domain %0d of the partition without regions, entry %0d",
+                     dbl_stats_pkg::install_log[i].addr, dbl_stats_pkg::install_log[i].dom,
+                     dbl_stats_pkg::install_log[i].fptr));
+  foreach (q[k]) begin
+    if (q[k].pred == null || !q[k].pred.install) continue;
+    found = -1;
+    for (int i = prior; i < last; i++)
+      if (found < 0 && !used.exists(i) && dbl_stats_pkg::install_log[i].addr == q[k].addr &&
+          dbl_stats_pkg::install_log[i].dom == q[k].dom)
+        found = i;
+    if (found < 0) begin
+      fail($sformatf("no install command, model draws entry %0d: %s", q[k].pred.entry, q[k].show()));
+      continue;
+    end
+    used[found] = 1;
+    if (dbl_stats_pkg::install_log[found].fptr != q[k].pred.entry) begin
+      bitmap = model.part_regions[model.domain_part[q[k].dom]];
+      near = "";
+      for (int j = -2; j <= 2; j++) begin
+        if (outputs_before[k] + j < 0) continue;
+        drawn = model.draw_entry(perm(model.key_gen, 8'd0, 42'(outputs_before[k] + j)), bitmap);
+        if (drawn == dbl_stats_pkg::install_log[found].fptr)
+          near = {near, $sformatf(" %0d", outputs_before[k] + j)};
+      end
+      fail($sformatf("install into entry %0d, model draws %0d from output %0d (seen entry drawn by output%s): %s",
+                     dbl_stats_pkg::install_log[found].fptr, q[k].pred.entry, outputs_before[k],
+                     (near == "") ? " none near" : near, q[k].show()));
+    end
+  end
+  for (int i = prior; i < last; i++)
+    if (!used.exists(i))
+      fail($sformatf("install of %011h domain %0d into entry %0d that the model does not predict",
+                     dbl_stats_pkg::install_log[i].addr, dbl_stats_pkg::install_log[i].dom,
+                     dbl_stats_pkg::install_log[i].fptr));
+endfunction
+
+task test_conflict_empty_partition();
+  ref_req q[$];
+  ref_req r;
+  ref_addr_t x;
+  ref_addr_t addrs[$];
+  ref_dom_t doms[$];
+  int entries[$];
+  ref_dom_t dom;
+  ref_dom_t other;
+  int spacing;
+  int prior;
+  int rounds;
+  int s0;
+  int s1;
+  int k;
+  longint gap;
+  longint outputs_before[$];
+  bit ready;
+  bring_up();
+  start_choice_watch();
+  start_install_clock();
+  set_memory(40);
+  set_mode(WAYS, 0, plusarg_int("RELOC", 0));
+  set_regions(0, 16'h00FF);
+  set_regions(1, 16'hFF00);
+  set_domain_part(8'd3, 1);
+  set_domain_part(EMPTY_DOM, EMPTY_PART);
+  apb_expect(REG_PART_REGIONS + 16'(16 * EMPTY_PART), 32'h0);
+  fill_lines(8'd1, (ENTRIES < 64) ? 4 : 40);
+  fill_lines(8'd3, (ENTRIES < 64) ? 4 : 40);
+  rounds = plusarg_int("ROUNDS", 64);
+
+  for (int round = 0; round < rounds; round++) begin
+    spacing = round % 4;
+    dom = (round % 3 == 0) ? 8'd3 : 8'd1;
+    other = (dom == 8'd1) ? 8'd3 : 8'd1;
+    do x = rand_addr(); while (model.holds(EMPTY_DOM, x));
+    s0 = model.set_index(0, EMPTY_DOM, x);
+    s1 = model.set_index(1, EMPTY_DOM, x);
+    ready = 0;
+    for (int tries = 0; tries < 200 && !ready; tries++) begin
+      empty_shape(x);
+      ready = empty_batch(round, dom, other, x, q);
+      if (!ready) filler_write(dom, '{s0}, '{s1});
+    end
+    if (!ready) begin
+      fail("stimulus: no batch without locked draws behind a full pair of sets");
+      finish_test();
+    end
+
+    // M and H back to back, X after the spacing, the misses right behind
+    prior = dbl_stats_pkg::install_log.size();
+    outputs_before.delete();
+    start_batch();
+    foreach (q[i]) begin
+      if (i == 2 && spacing > 0) begin
+        while (drv_q.size() != 0) @(negedge vif.clk);
+        repeat (spacing - 1) @(negedge vif.clk);
+      end
+      outputs_before.push_back(model.gen_count);
+      issue(q[i]);
+
+      // M reads memory for 40 cycles, so its entry is held while the batch is
+      // decided and is no conflict candidate
+      if (i == 0 && q[0].pred.install && !q[0].full_line()) model.hold_entry(q[0].pred.entry, 1);
+    end
+    if (!q[2].pred.uncached || q[2].pred.outputs != 0)
+      fail("model does not serve the empty partition's miss uncached without outputs");
+    finish_batch();
+    if (q[0].pred.install) model.hold_entry(q[0].pred.entry, 0);
+    check_batch_installs(prior, q, outputs_before);
+    gap = choice_dec_at.exists(q[2].seq) ? choice_dec_at[q[2].seq] - q[1].accept_cycle : -1;
+    $display("round %0d: M op %0d %s, H op %0d hit %0d, X op %0d, %0d idle cycles, accepted %0d then %0d, X decided %0d cycles after H's acceptance, then %s",
+             round, q[0].op, q[0].pred.conflict ? "conflict" : "miss", q[1].op, q[1].pred.hit,
+             q[2].op, spacing, q[1].accept_cycle, q[2].accept_cycle, gap,
+             q[3].pred.conflict ? "a conflict" : "a miss");
+
+    // Tags of X's sets still hit, X again, then placements of both partitions
+    set_tags(s0, s1, addrs, doms, entries);
+    for (int n = 0; n < EMPTY_REREAD && addrs.size() > 0; n++) begin
+      k = $urandom_range(addrs.size() - 1);
+      r = mk(REF_READ, addrs[k], doms[k]);
+      serial_entry(r);
+      if (!r.pred.hit) fail($sformatf("model misses tag %011h of the full sets", addrs[k]));
+      addrs.delete(k);
+      doms.delete(k);
+    end
+    serial_entry(mk(REF_READ, x, EMPTY_DOM));
+    serial_entry(mk(REF_WRITE, pair_addr(dom, s0, s1), dom, rand_line()));
+    serial_entry(mk(REF_READ, pair_addr(other, s0, s1), other));
+    fill_lines(dom, 1);
+    fill_lines(other, 1);
+    serial_entry(mk(REF_WRITE, fresh_addr(EMPTY_DOM), EMPTY_DOM, rand_line(), rand_partial_be()));
+    compare_memory();
+    check_counters();
+  end
+  conflict_counters_expect('{8'd1, 8'd3, EMPTY_DOM});
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 
@@ -1476,6 +2068,8 @@ task automatic run_part_test(string name, output bit found);
     "r11_reloc_isolation":        test_r11_reloc_isolation();
     "walker_hot_line":            test_walker_hot_line();
     "part_victim_stats":          test_part_victim_stats();
+    "conflict_region_removed":    test_conflict_region_removed();
+    "conflict_empty_partition":   test_conflict_empty_partition();
     default:                      found = 0;
   endcase
 endtask
