@@ -114,6 +114,15 @@ conflict_locked            One-region partition with its entry held: four     5.
                            locked draws then uncached within a bound, and a
                            conflict without candidates served uncached
                            after every relocation attempt fails (finding R7)
+conflict_region_removed    Region of a conflict's choice removed by a         5.7, 8.4
+                           PART_REGIONS write swept from 8 cycles before
+                           the decision to 3 after, every install, walk
+                           write-back, walked line and data predicted
+conflict_empty_partition   Miss of a partition without regions into full      5.6, 5.7
+                           sets, 0 to 3 idle cycles behind a hit or
+                           Clean-Invalidate of an installing partition,
+                           every later placement of both partitions
+                           predicted
 mode_change_concurrent     Usable ways, tie-break and relocation changed      7.1
                            under concurrent traffic, data checked
 conflict_rate              Installs per conflict at 10 and 9 usable ways,     5.7
@@ -230,6 +239,31 @@ relocation off. Each p99 beside the relocating misses may exceed either
 figure by at most 4 cycles. With partition 3 idle the three sources fill the
 response room, so that figure is no tighter than the one alone, while the run
 with relocation off holds the same room and differs only in relocation.
+
+``conflict_region_removed`` takes the decision cycle of the conflict from the
+decision record of the testbench and the cycle of the write's access phase
+from the APB master. A conflict decided after the access phase must choose
+among the tags of the remaining regions, and one decided in or before it may
+choose either way. The write starts from the same edge as the request, its
+delay is corrected after every round, and at least 8 offsets from -6 to 2
+cycles must be reached. The walk of the removed region follows the conflict in
+the model, and 8 of its lines, the conflict's line and both possible victims
+are read back. A round in which a late conflict takes the removed region
+reads the line once more, expects a miss, and resets the slice before the
+next offset.
+
+``conflict_empty_partition`` runs 512 rounds at the formal size. In each, a
+miss M of partition 0 or 1, either a conflict in the sets of the empty
+partition's line X or an install elsewhere, is followed after 0 to 3 idle
+cycles by a hit or Clean-Invalidate H of the same partition, then after 0 to 3
+idle cycles by the miss X, whose two sets are full, and by a miss of M's
+partition right behind it. M's entry is held for the batch because M reads
+memory, and batches in which a draw could be locked or a skew choice depends on
+a way being freed are not sent. After each batch the install commands, memory
+traffic, counters and ``CNT_DOMAIN_CONFLICTS`` of the empty partition's
+domain are checked, and the tags of X's sets are read, followed by conflicts
+of both partitions in those sets. A failing round resets the slice and the
+sweep goes on.
 
 ``random_all_features`` runs four domains in three partitions (domains 0 and 1
 share partition 0) on a small pool of lines with reads, writes, stashes,

@@ -1782,10 +1782,12 @@ task test_conflict_region_removed();
   end
 
   // The write can move the decision by a cycle, so a few offsets may be missed
-  lowest = 0;
-  highest = 0;
-  void'(reached.first(lowest));
-  void'(reached.last(highest));
+  lowest = CHOICE_OFFSETS[$size(CHOICE_OFFSETS)-1];
+  highest = CHOICE_OFFSETS[0];
+  foreach (reached[aim]) begin
+    if (aim < lowest) lowest = aim;
+    if (aim > highest) highest = aim;
+  end
   if (reached.size() < CHOICE_REACH_COUNT || lowest > CHOICE_REACH_MIN ||
       highest < CHOICE_REACH_MAX)
     fail($sformatf("stimulus: writes reached %0d offsets from %0d to %0d", reached.size(),
@@ -1824,15 +1826,16 @@ function bit held_line(ref_model m, ref_dom_t dom, int s0, int s1, ref_addr_t av
   return 1;
 endfunction
 
-// Both sets of X filled with lines of partitions 0 and 1
-task empty_shape(ref_addr_t x);
+// Both sets of X filled with lines of partitions 0 and 1, the installing
+// domain first
+task empty_shape(ref_addr_t x, ref_dom_t dom);
   ref_dom_t d;
   int s0;
   int s1;
   s0 = model.set_index(0, EMPTY_DOM, x);
   s1 = model.set_index(1, EMPTY_DOM, x);
   for (int n = 0; n < 16 * WAYS && !sets_full(model, EMPTY_DOM, x); n++) begin
-    d = (n % 2) ? 8'd3 : 8'd1;
+    d = (n % 2) ? ((dom == 8'd1) ? 8'd3 : 8'd1) : dom;
     check_write(pair_addr(d, s0, s1), d, rand_line());
   end
   if (!sets_full(model, EMPTY_DOM, x)) begin
@@ -1858,11 +1861,11 @@ function bit empty_batch(int round, ref_dom_t dom, ref_dom_t other, ref_addr_t x
   s0 = model.set_index(0, EMPTY_DOM, x);
   s1 = model.set_index(1, EMPTY_DOM, x);
   q.delete();
-  case ((round / 16) % 4)
-    0: m = mk(REF_READ, fresh_addr(dom), dom);
-    1: m = mk(REF_WRITE, fresh_addr(dom), dom, rand_line());
-    2: m = mk(REF_READ, pair_addr(dom, s0, s1), dom);
-    default: m = mk(REF_WRITE, pair_addr(dom, s0, s1), dom, rand_line(), rand_partial_be());
+  case ((round / 64) % 4)
+    0: m = mk(REF_READ, pair_addr(dom, s0, s1), dom);
+    1: m = mk(REF_WRITE, pair_addr(dom, s0, s1), dom, rand_line(), rand_partial_be());
+    2: m = mk(REF_READ, fresh_addr(dom), dom);
+    default: m = mk(REF_WRITE, fresh_addr(dom), dom, rand_line());
   endcase
   copy = new model;
   pm = copy.predict(m);
@@ -1885,7 +1888,7 @@ function bit empty_batch(int round, ref_dom_t dom, ref_dom_t other, ref_addr_t x
     default: h = mk(REF_CLEAN_INV, fresh_addr(dom), dom);
   endcase
 
-  case ((round + round / 4) % 4)
+  case ((round + round / 4 + round / 16) % 4)
     0: xr = mk(REF_READ, x, EMPTY_DOM);
     1: xr = mk(REF_WRITE, x, EMPTY_DOM, rand_line(), rand_partial_be());
     2: xr = mk(REF_WRITE, x, EMPTY_DOM, rand_line());
@@ -1895,18 +1898,91 @@ function bit empty_batch(int round, ref_dom_t dom, ref_dom_t other, ref_addr_t x
   q.push_back(m);
   q.push_back(h);
   q.push_back(xr);
-  if ((round / 2 + round / 8) % 2) q.push_back(mk(REF_READ, pair_addr(dom, s0, s1), dom));
+  // With relocation on, whether M's new tag may move while its entry's old
+  // line is written back is left open, so F1 then misses elsewhere
+  if ((round / 2 + round / 8 + round / 32) % 2 && !(model.reloc_attempts > 0 && pm.conflict))
+    q.push_back(mk(REF_READ, pair_addr(dom, s0, s1), dom));
   else q.push_back(mk(REF_READ, fresh_addr(dom), dom));
 
   // Four trackers at the formal size: a fifth request would wait for a credit,
   // and admission could then reorder the two partitions' installs
   if (TRACKERS > 4) q.push_back(mk(REF_WRITE, fresh_addr(other), other, rand_line()));
-  return !batch_may_lock(q);
+  return !batch_may_lock(q) && clean_inv_stable(q);
 endfunction
+
+// The way of a Clean-Invalidate hit is neither valid nor invalid until the
+// line is removed, so a later miss of the batch must choose alike either way
+function bit clean_inv_stable(ref_req q[$]);
+  ref_model copy;
+  int busy_skew[$];
+  int busy_set[$];
+  int s;
+  int i;
+  int w;
+  copy = new model;
+  foreach (q[k]) begin
+    if (q[k].op == REF_CLEAN_INV && copy.lookup(q[k].dom, q[k].addr, s, i, w)) begin
+      busy_skew.push_back(s);
+      busy_set.push_back(i);
+    end else if (q[k].op != REF_CLEAN_INV && !copy.holds(q[k].dom, q[k].addr) &&
+                 !choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set)) begin
+      return 0;
+    end
+    void'(copy.predict(q[k]));
+  end
+  return 1;
+endfunction
+
+function bit in_sets(ref_req r, int s0, int s1);
+  return model.set_index(0, r.dom, r.addr) == s0 && model.set_index(1, r.dom, r.addr) == s1;
+endfunction
+
+// Generator outputs near the model's, and entries that if held, under which
+// the model would install where the slice did
+function string install_alternatives(ref_model snap, ref_req r, longint out_before, int seen);
+  ref_model alt;
+  ref_pred pa;
+  string near;
+  near = "";
+  for (int j = -2; j <= 2; j++) begin
+    if (j == 0 || out_before + j < 0) continue;
+    alt = new snap;
+    alt.gen_count = out_before + j;
+    pa = alt.predict(r);
+    if (pa.install && pa.entry == seen) near = {near, $sformatf(" %0d", out_before + j)};
+  end
+  for (int e = 0; e < ENTRIES; e++) begin
+    alt = new snap;
+    if (alt.ent_held[e] || !alt.ent_valid[e] || alt.ent_set[e] != alt.set_index(alt.ent_skew[e], r.dom, r.addr))
+      continue;
+    alt.hold_entry(e, 1);
+    pa = alt.predict(r);
+    if (pa.install && pa.entry == seen) near = {near, $sformatf(" (held %0d)", e)};
+  end
+  return near;
+endfunction
+
+// Serialized request whose wrong install entry is explained
+task serial_explained(ref_req r);
+  ref_model snap;
+  longint out_before;
+  int prior;
+  snap = new model;
+  out_before = model.gen_count;
+  prior = dbl_stats_pkg::install_log.size();
+  serial_entry(r);
+  if (r.pred.install && dbl_stats_pkg::install_log.size() == prior + 1 &&
+      dbl_stats_pkg::install_log[prior].fptr != r.pred.entry)
+    $display("  install of %011h from output %0d: seen entry also from%s", r.addr, out_before,
+             install_alternatives(snap, r, out_before, dbl_stats_pkg::install_log[prior].fptr));
+endtask
 
 // Install commands of a batch against the installs the model predicts. A
 // wrong entry is looked up among the neighbouring generator outputs.
-function void check_batch_installs(int prior, ref_req q[$], longint outputs_before[$]);
+function void check_batch_installs(int prior, ref_req q[$], longint outputs_before[$],
+                                   ref_model snapshots[$]);
+  ref_model alt;
+  ref_pred pa;
   bit used[int];
   int found;
   int last;
@@ -1934,15 +2010,35 @@ function void check_batch_installs(int prior, ref_req q[$], longint outputs_befo
     if (dbl_stats_pkg::install_log[found].fptr != q[k].pred.entry) begin
       bitmap = model.part_regions[model.domain_part[q[k].dom]];
       near = "";
-      for (int j = -2; j <= 2; j++) begin
+      for (int j = -2; j <= 2 && !q[k].pred.conflict; j++) begin
         if (outputs_before[k] + j < 0) continue;
         drawn = model.draw_entry(perm(model.key_gen, 8'd0, 42'(outputs_before[k] + j)), bitmap);
         if (drawn == dbl_stats_pkg::install_log[found].fptr)
           near = {near, $sformatf(" %0d", outputs_before[k] + j)};
       end
-      fail($sformatf("install into entry %0d, model draws %0d from output %0d (seen entry drawn by output%s): %s",
-                     dbl_stats_pkg::install_log[found].fptr, q[k].pred.entry, outputs_before[k],
-                     (near == "") ? " none near" : near, q[k].show()));
+      near = {near, install_alternatives(snapshots[k], q[k], outputs_before[k],
+                                         dbl_stats_pkg::install_log[found].fptr)};
+      if (q[k].pred.conflict) begin
+        alt = new snapshots[k];
+        for (int s = 0; s < 2; s++) begin
+          int i;
+          i = alt.set_index(s, q[k].dom, q[k].addr);
+          for (int w = 0; w < WAYS; w++)
+            $display("  skew %0d set %0d way %0d valid %0d line %011h dom %0d entry %0d held %0d dirty %0d",
+                     s, i, w, alt.tag_valid[s][i][w], alt.tag_addr[s][i][w], alt.tag_dom[s][i][w],
+                     alt.tag_fptr[s][i][w], alt.ent_held[alt.tag_fptr[s][i][w]],
+                     alt.ent_dirty[alt.tag_fptr[s][i][w]]);
+        end
+        foreach (q[j])
+          if (q[j].pred != null)
+            $display("  batch %0d: %s install %0d entry %0d conflict %0d victim %011h dom %0d hit %0d",
+                     j, q[j].show(), q[j].pred.install, q[j].pred.entry, q[j].pred.conflict,
+                     q[j].pred.victim_addr, q[j].pred.victim_dom, q[j].pred.hit);
+      end
+      fail($sformatf("install into entry %0d, model %s %0d from output %0d (seen entry drawn by output%s): %s",
+                     dbl_stats_pkg::install_log[found].fptr,
+                     q[k].pred.conflict ? "picks conflict entry" : "draws", q[k].pred.entry,
+                     outputs_before[k], (near == "") ? " none near" : near, q[k].show()));
     end
   end
   for (int i = prior; i < last; i++)
@@ -1951,6 +2047,20 @@ function void check_batch_installs(int prior, ref_req q[$], longint outputs_befo
                      dbl_stats_pkg::install_log[i].addr, dbl_stats_pkg::install_log[i].dom,
                      dbl_stats_pkg::install_log[i].fptr));
 endfunction
+
+task empty_restart();
+  bring_up();
+  sync_model_memory();
+  set_memory(40);
+  set_mode(WAYS, 0, plusarg_int("RELOC", 0));
+  set_regions(0, 16'h00FF);
+  set_regions(1, 16'hFF00);
+  set_domain_part(8'd3, 1);
+  set_domain_part(EMPTY_DOM, EMPTY_PART);
+  apb_expect(REG_PART_REGIONS + 16'(16 * EMPTY_PART), 32'h0);
+  fill_lines(8'd1, (ENTRIES < 64) ? 4 : 40);
+  fill_lines(8'd3, (ENTRIES < 64) ? 4 : 40);
+endtask
 
 task test_conflict_empty_partition();
   ref_req q[$];
@@ -1969,23 +2079,23 @@ task test_conflict_empty_partition();
   int k;
   longint gap;
   longint outputs_before[$];
+  ref_model snapshots[$];
+  ref_model snap;
+  int errors_before;
+  int failed_rounds;
+  int lag;
   bit ready;
-  bring_up();
+  // Every failing round is reported, up to a few errors each
+  error_limit = 40;
   start_choice_watch();
   start_install_clock();
-  set_memory(40);
-  set_mode(WAYS, 0, plusarg_int("RELOC", 0));
-  set_regions(0, 16'h00FF);
-  set_regions(1, 16'hFF00);
-  set_domain_part(8'd3, 1);
-  set_domain_part(EMPTY_DOM, EMPTY_PART);
-  apb_expect(REG_PART_REGIONS + 16'(16 * EMPTY_PART), 32'h0);
-  fill_lines(8'd1, (ENTRIES < 64) ? 4 : 40);
-  fill_lines(8'd3, (ENTRIES < 64) ? 4 : 40);
-  rounds = plusarg_int("ROUNDS", 64);
+  empty_restart();
+  rounds = plusarg_int("ROUNDS", 512);
+  failed_rounds = 0;
 
   for (int round = 0; round < rounds; round++) begin
     spacing = round % 4;
+    lag = (round / 16) % 4;
     dom = (round % 3 == 0) ? 8'd3 : 8'd1;
     other = (dom == 8'd1) ? 8'd3 : 8'd1;
     do x = rand_addr(); while (model.holds(EMPTY_DOM, x));
@@ -1993,9 +2103,19 @@ task test_conflict_empty_partition();
     s1 = model.set_index(1, EMPTY_DOM, x);
     ready = 0;
     for (int tries = 0; tries < 200 && !ready; tries++) begin
-      empty_shape(x);
+      empty_shape(x, dom);
       ready = empty_batch(round, dom, other, x, q);
-      if (!ready) filler_write(dom, '{s0}, '{s1});
+      if (ready) break;
+
+      // The generator moves on, and now and then a tag of the sets leaves so
+      // that the installing domain's lines take its place
+      if (tries % 4 == 3) begin
+        set_tags(s0, s1, addrs, doms, entries);
+        k = $urandom_range(addrs.size() - 1);
+        check_serial(mk(REF_CLEAN_INV, addrs[k], doms[k]));
+      end else begin
+        filler_write(dom, '{s0}, '{s1});
+      end
     end
     if (!ready) begin
       fail("stimulus: no batch without locked draws behind a full pair of sets");
@@ -2003,15 +2123,22 @@ task test_conflict_empty_partition();
     end
 
     // M and H back to back, X after the spacing, the misses right behind
+    $display("round %0d: M op %0d %s, %0d idle, H op %0d, %0d idle, X op %0d, then op %0d %s",
+             round, q[0].op, in_sets(q[0], s0, s1) ? "in X's sets" : "elsewhere", lag, q[1].op,
+             spacing, q[2].op, q[3].op, in_sets(q[3], s0, s1) ? "in X's sets" : "elsewhere");
+    errors_before = errors;
     prior = dbl_stats_pkg::install_log.size();
     outputs_before.delete();
+    snapshots.delete();
     start_batch();
     foreach (q[i]) begin
-      if (i == 2 && spacing > 0) begin
+      if ((i == 1 && lag > 0) || (i == 2 && spacing > 0)) begin
         while (drv_q.size() != 0) @(negedge vif.clk);
-        repeat (spacing - 1) @(negedge vif.clk);
+        repeat (((i == 1) ? lag : spacing) - 1) @(negedge vif.clk);
       end
       outputs_before.push_back(model.gen_count);
+      snap = new model;
+      snapshots.push_back(snap);
       issue(q[i]);
 
       // M reads memory for 40 cycles, so its entry is held while the batch is
@@ -2022,12 +2149,23 @@ task test_conflict_empty_partition();
       fail("model does not serve the empty partition's miss uncached without outputs");
     finish_batch();
     if (q[0].pred.install) model.hold_entry(q[0].pred.entry, 0);
-    check_batch_installs(prior, q, outputs_before);
+    check_batch_installs(prior, q, outputs_before, snapshots);
+    check_counters();
+    apb_expect(REG_CNT_RELOC_ATTEMPTS, 32'(model.cnt_reloc_attempts));
+    apb_expect(REG_CNT_RELOC_SUCCESS, 32'(model.cnt_reloc_success));
+    domain_conflicts_expect(EMPTY_DOM);
     gap = choice_dec_at.exists(q[2].seq) ? choice_dec_at[q[2].seq] - q[1].accept_cycle : -1;
-    $display("round %0d: M op %0d %s, H op %0d hit %0d, X op %0d, %0d idle cycles, accepted %0d then %0d, X decided %0d cycles after H's acceptance, then %s",
-             round, q[0].op, q[0].pred.conflict ? "conflict" : "miss", q[1].op, q[1].pred.hit,
-             q[2].op, spacing, q[1].accept_cycle, q[2].accept_cycle, gap,
-             q[3].pred.conflict ? "a conflict" : "a miss");
+    $display("  M %s, H %s, accepted at %0d, %0d and %0d, X decided %0d cycles after H's acceptance",
+             q[0].pred.conflict ? "conflict" : "miss", q[1].pred.hit ? "hit" : "miss",
+             q[0].accept_cycle, q[1].accept_cycle, q[2].accept_cycle, gap);
+
+    // After a failure the slice no longer follows the model, so it is reset
+    // and the sweep goes on
+    if (errors > errors_before) begin
+      failed_rounds++;
+      empty_restart();
+      continue;
+    end
 
     // Tags of X's sets still hit, X again, then placements of both partitions
     set_tags(s0, s1, addrs, doms, entries);
@@ -2040,14 +2178,19 @@ task test_conflict_empty_partition();
       doms.delete(k);
     end
     serial_entry(mk(REF_READ, x, EMPTY_DOM));
-    serial_entry(mk(REF_WRITE, pair_addr(dom, s0, s1), dom, rand_line()));
-    serial_entry(mk(REF_READ, pair_addr(other, s0, s1), other));
+    serial_explained(mk(REF_WRITE, pair_addr(dom, s0, s1), dom, rand_line()));
+    serial_explained(mk(REF_READ, pair_addr(other, s0, s1), other));
     fill_lines(dom, 1);
     fill_lines(other, 1);
     serial_entry(mk(REF_WRITE, fresh_addr(EMPTY_DOM), EMPTY_DOM, rand_line(), rand_partial_be()));
     compare_memory();
     check_counters();
+    if (errors > errors_before) begin
+      failed_rounds++;
+      empty_restart();
+    end
   end
+  if (failed_rounds > 0) $display("%0d of %0d rounds failed", failed_rounds, rounds);
   conflict_counters_expect('{8'd1, 8'd3, EMPTY_DOM});
 endtask
 
