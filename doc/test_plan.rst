@@ -252,7 +252,7 @@ are read back. A round in which a late conflict takes the removed region
 reads the line once more, expects a miss, and resets the slice before the
 next offset.
 
-``conflict_empty_partition`` runs 512 rounds at the formal size. In each, a
+``conflict_empty_partition`` runs 512 rounds. In each, a
 miss M of partition 0 or 1, either a conflict in the sets of the empty
 partition's line X or an install elsewhere, is followed after 0 to 3 idle
 cycles by a hit or Clean-Invalidate H of the same partition, then after 0 to 3
