@@ -211,7 +211,9 @@ module dbl_formal_top
         apb_access_r <= 1'b1;
       end else if (apb_pready) begin
         apb_access_r <= 1'b0;
-        apb_step_r   <= apb_step_r + 1'b1;
+        // Partition 1 may take its regions only after their walk, so the
+        // refused write is repeated.
+        if (!(apb_pslverr && (apb_step_r == APB_STEP_W'(2)))) apb_step_r <= apb_step_r + 1'b1;
       end
     end
   end
@@ -496,21 +498,6 @@ module dbl_formal_top
   assign hit_ok   = hit_tag.valid && (hit_tag.dom == u_dut.u_tag.d_req_r.dom) &&
       (hit_tag.addr == u_dut.u_tag.d_req_r.addr) && (hit_tag.fptr == hit_fptr) &&
       hit_meta.valid && (hit_meta.rptr == hit_loc);
-
-  // ---------------------------------------------------------------------------
-  // Victims inside the partition
-  // ---------------------------------------------------------------------------
-
-  logic    draw_checked;
-  logic    install_checked;
-  bitmap_t draw_bitmap;
-  logic    draw_ok;
-
-  // Every install evicts its drawn entry when that entry holds a line
-  assign draw_checked    = u_dut.draw_take && !u_dut.u_tag.d_empty_r;
-  assign install_checked = u_dut.u_tag.fire && u_dut.u_tag.install;
-  assign draw_bitmap  = u_dut.part_bitmap[u_dut.u_tag.d_req_r.part];
-  assign draw_ok      = draw_bitmap[u_dut.u_tag.d_cand_fptr_r[FPTR_W-1-:REGION_W]];
 
   // ---------------------------------------------------------------------------
   // Response bound
@@ -1224,85 +1211,63 @@ module dbl_formal_top
   end
 
   // ---------------------------------------------------------------------------
-  // Partition invariants
+  // Partition property
   // ---------------------------------------------------------------------------
 
-  // The draw unit's own checks are restated, because SYNTHESIS removes them.
-  // The draw port shows the partition of the stage it serves, and a held
-  // candidate lies in the registered bitmap of the decision's partition.
-  if (PARTITION_ONLY) begin : g_part_induct
-    localparam int unsigned GEN_DEPTH = 4;
-    localparam int unsigned COUNT_W   = $clog2(REGIONS + 1);
-
-    logic fill_ok;
-    logic rank_ok;
-    logic count_ok;
-    logic port_ok;
-    logic cand_ok;
-    logic head_ok;
-    logic next_ok;
-    part_t port_part;
-
-    assign fill_ok = 32'(u_dut.u_repl.u_draw.gen_fill_r) <= GEN_DEPTH;
-
-    always_comb begin
-      rank_ok = 1'b1;
-      for (int i = 0; i < GEN_DEPTH; i++) begin
-        for (int n = 1; n <= REGIONS; n++) begin
-          if ((i < 32'(u_dut.u_repl.u_draw.gen_fill_r)) &&
-              (32'(u_dut.u_repl.u_draw.gen_rank_r[i][n%REGIONS]) >= n)) rank_ok = 1'b0;
-        end
-      end
-    end
-
-    always_comb begin
-      count_ok = 1'b1;
-      for (int p = 0; p < PARTITIONS; p++) begin
-        logic [COUNT_W-1:0] count;
-        count = '0;
-        for (int i = 0; i < REGIONS; i++) begin
-          count_ok &= u_dut.u_repl.u_draw.below_r[p][i] == REGION_W'(count);
-          count = count + COUNT_W'(u_dut.u_repl.u_draw.bitmap_r[p][i]);
-        end
-        count_ok &= u_dut.u_repl.u_draw.count_r[p] == count;
-      end
-    end
-
-    assign port_part = (u_dut.u_tag.d_refill_r || !u_dut.u_tag.c_valid_r) ?
-        u_dut.u_tag.d_req_r.part : u_dut.u_tag.c_req_r.part;
-    assign port_ok   = u_dut.u_tag.draw_part_r == port_part;
-    assign cand_ok   = !(u_dut.u_tag.d_valid_r && u_dut.u_tag.d_cand_valid_r) ||
-        (u_dut.u_tag.d_known_r &&
-         (u_dut.u_tag.d_empty_r == (u_dut.u_repl.u_draw.bitmap_r[u_dut.u_tag.d_req_r.part] == '0)) &&
-         (u_dut.u_tag.d_empty_r || u_dut.u_repl.u_draw.bitmap_r[u_dut.u_tag.d_req_r.part]
-          [u_dut.u_tag.d_cand_fptr_r[FPTR_W-1-:REGION_W]]));
-    assign head_ok   = !(u_dut.u_repl.u_draw.o_draw_valid && !u_dut.u_repl.u_draw.o_draw_empty) ||
-        u_dut.part_bitmap[u_dut.u_tag.draw_part_r][u_dut.u_repl.u_draw.o_draw_fptr[FPTR_W-1-:REGION_W]];
-    assign next_ok   = !(u_dut.u_repl.u_draw.o_draw_next_valid && !u_dut.u_repl.u_draw.o_draw_empty) ||
-        u_dut.part_bitmap[u_dut.u_tag.draw_part_r]
-        [u_dut.u_repl.u_draw.o_draw_next_fptr[FPTR_W-1-:REGION_W]];
-
-    a_inv_gen_fill :
-    assert property (@(posedge i_clk) !started_r || fill_ok);
-
-    a_inv_rank_range :
-    assert property (@(posedge i_clk) !started_r || rank_ok);
-
-    a_inv_region_counts :
-    assert property (@(posedge i_clk) !started_r || count_ok);
-
-    a_inv_draw_port :
-    assert property (@(posedge i_clk) !started_r || port_ok);
-
-    a_inv_candidate :
-    assert property (@(posedge i_clk) !started_r || cand_ok);
-
-    a_inv_draw_head :
-    assert property (@(posedge i_clk) !started_r || head_ok);
-
-    a_inv_draw_next :
-    assert property (@(posedge i_clk) !started_r || next_ok);
-  end
+  dbl_formal_part #(
+    .CHECKS     (!BIJECTION_ONLY),
+    .INVARIANTS (PARTITION_ONLY),
+    .SCRIPT     (PARTS)
+  ) u_part (
+    .i_clk             (i_clk),
+    .i_started         (started_r),
+    .i_stores_live     (stores_live),
+    .i_part_bitmap     (u_dut.part_bitmap),
+    .i_fire            (u_dut.u_tag.fire),
+    .i_install         (u_dut.u_tag.install),
+    .i_choice          (u_dut.u_tag.choice),
+    .i_install_fptr    (u_dut.u_tag.dec_fptr),
+    .i_draw_try        (u_dut.u_tag.draw_try),
+    .i_d_valid         (u_dut.u_tag.d_valid_r),
+    .i_d_part          (u_dut.u_tag.d_req_r.part),
+    .i_d_refill        (u_dut.u_tag.d_refill_r),
+    .i_d_known         (u_dut.u_tag.d_known_r),
+    .i_d_empty         (u_dut.u_tag.d_empty_r),
+    .i_d_cand_valid    (u_dut.u_tag.d_cand_valid_r),
+    .i_d_cand_fptr     (u_dut.u_tag.d_cand_fptr_r),
+    .i_c_valid         (u_dut.u_tag.c_valid_r),
+    .i_c_part          (u_dut.u_tag.c_req_r.part),
+    .i_draw_part       (u_dut.u_tag.draw_part_r),
+    .i_draw_valid      (u_dut.u_repl.u_draw.o_draw_valid),
+    .i_draw_fptr       (u_dut.u_repl.u_draw.o_draw_fptr),
+    .i_draw_next_valid (u_dut.u_repl.u_draw.o_draw_next_valid),
+    .i_draw_next_fptr  (u_dut.u_repl.u_draw.o_draw_next_fptr),
+    .i_gen_fill        (u_dut.u_repl.u_draw.gen_fill_r),
+    .i_gen_rank        (u_dut.u_repl.u_draw.gen_rank_r),
+    .i_unit_bitmap     (u_dut.u_repl.u_draw.bitmap_r),
+    .i_unit_count      (u_dut.u_repl.u_draw.count_r),
+    .i_unit_below      (u_dut.u_repl.u_draw.below_r),
+    .i_conf_state      (u_dut.u_tag.u_conf.state_r),
+    .i_conf_done       (u_dut.u_tag.u_conf.done_r),
+    .i_conf_result     (u_dut.u_tag.u_conf.result_r),
+    .i_conf_relocating (u_dut.u_tag.u_conf.relocating_r),
+    .i_conf_mask       (u_dut.u_tag.u_conf.mask_r),
+    .i_conf_cand_fptr  (u_dut.u_tag.u_conf.fptr_r),
+    .i_conf_rank       (u_dut.u_tag.u_conf.rank_r),
+    .i_conf_count      (u_dut.u_tag.u_conf.count_r),
+    .i_conf_pick       (u_dut.u_tag.u_conf.pick_r),
+    .i_conf_fptr       (u_dut.u_tag.u_conf.pick_fptr_r),
+    .i_move_take       (u_dut.move_valid && u_dut.move_ready),
+    .i_move_to         (u_dut.move_to),
+    .i_tag             (tag_at),
+    .i_script_step     (apb_step_r),
+    .i_script_access   (apb_access_r),
+    .i_script_regions  (part1_regions_r),
+    .i_pready          (u_dut.u_csr.pready_r),
+    .i_cnt_wait        (u_dut.u_csr.cnt_wait_r),
+    .i_clear_set       (u_dut.u_tag.u_ram.clear_set_r),
+    .i_clear_done      (u_dut.u_tag.clear_done)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -1325,14 +1290,6 @@ module dbl_formal_top
     assert property (@(posedge i_clk) !(stores_live && hit_fire) || hit_ok);
   end
 
-  if (!BIJECTION_ONLY) begin : g_regions
-    a_draw_region :
-    assert property (@(posedge i_clk) !(started_r && draw_checked) || draw_ok);
-
-    a_install_region :
-    assert property (@(posedge i_clk) !(started_r && install_checked) || draw_ok);
-  end
-
   // Reach of the bounded runs
   c_hit :
   cover property (@(posedge i_clk) stores_live && hit_fire);
@@ -1351,9 +1308,6 @@ module dbl_formal_top
 
   c_install :
   cover property (@(posedge i_clk) stores_live && u_dut.maint_retire);
-
-  c_part1_install :
-  cover property (@(posedge i_clk) started_r && install_checked && (u_dut.u_tag.d_req_r.part == part_t'(1)));
 
   c_replay_hit :
   cover property (@(posedge i_clk) stores_live && hit_fire && u_dut.u_tag.d_req_r.replay);

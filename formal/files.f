@@ -32,4 +32,5 @@ rtl/dbl_data.sv
 rtl/dbl_csr_walk.sv
 rtl/dbl_csr.sv
 rtl/dbl_top.sv
+formal/dbl_formal_part.sv
 formal/dbl_formal_top.sv

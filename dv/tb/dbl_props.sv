@@ -44,7 +44,12 @@ module dbl_props
   input  logic                            i_install,
   input  part_t                           i_draw_part,
   input  fptr_t                           i_draw_fptr,
+  input  fptr_t                           i_install_fptr,
   input  bitmap_t [PARTITIONS-1:0]        i_part_bitmap,
+
+  // Relocation move
+  input  logic                            i_move_take,
+  input  rptr_t                           i_move_to,
 
   // Upstream channels
   input  logic                            i_req_valid,
@@ -205,6 +210,13 @@ module dbl_props
 
   assign draw_bitmap = i_part_bitmap[i_draw_part];
 
+  // A relocation move keeps its entry and must land on an empty way
+  logic move_way_ok;
+  tag_t move_tag;
+
+  assign move_way_ok = 32'(i_move_to.way) < WAYS;
+  assign move_tag    = tag_shadow[i_move_to.skew][i_move_to.set][move_way_ok ? i_move_to.way : '0];
+
   // ---------------------------------------------------------------------------
   // Response progress
   // ---------------------------------------------------------------------------
@@ -301,8 +313,13 @@ module dbl_props
 
   a_install_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fire && i_install |->
-      draw_bitmap[i_draw_fptr[FPTR_W-1-:REGION_W]])
+      draw_bitmap[i_install_fptr[FPTR_W-1-:REGION_W]])
   else $error("dbl_props: install evicts outside the partition's regions");
+
+  a_move_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stores_live && i_move_take |->
+      move_way_ok && !move_tag.valid)
+  else $error("dbl_props: relocation move onto a valid tag");
 
   a_answer_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) id_age_ok)
@@ -335,12 +352,15 @@ bind dbl_top dbl_props u_props (
   .i_dec_req         (u_tag.d_req_r),
   .i_dcmd_load       (u_tag.dcmd_load),
   .i_dcmd            (u_tag.dcmd_nxt),
-  .i_draw_take       (draw_take),
+  .i_draw_take       (u_tag.draw_try),
   .i_draw_empty      (u_tag.d_empty_r),
   .i_install         (u_tag.install),
   .i_draw_part       (u_tag.d_req_r.part),
   .i_draw_fptr       (u_tag.d_cand_fptr_r),
+  .i_install_fptr    (u_tag.dec_fptr),
   .i_part_bitmap     (part_bitmap),
+  .i_move_take       (move_valid && move_ready),
+  .i_move_to         (move_to),
   .i_req_valid       (i_req_valid),
   .i_req_ready       (o_req_ready),
   .i_req_last        (i_req_last),

@@ -1,0 +1,309 @@
+// =============================================================================
+// dbl_formal_part.sv
+// Partition property of installs, with its invariants
+// =============================================================================
+
+module dbl_formal_part
+  import dbl_pkg::*;
+#(
+  parameter bit CHECKS     = 1'b1,
+  parameter bit INVARIANTS = 1'b0,
+  parameter bit SCRIPT     = 1'b0
+) (
+  input  logic                     i_clk,
+  input  logic                     i_started,
+  input  logic                     i_stores_live,
+  input  bitmap_t [PARTITIONS-1:0] i_part_bitmap,
+
+  // Decision stage
+  input  logic                     i_fire,
+  input  logic                     i_install,
+  input  logic                     i_choice,
+  input  fptr_t                    i_install_fptr,
+  input  logic                     i_draw_try,
+  input  logic                     i_d_valid,
+  input  part_t                    i_d_part,
+  input  logic                     i_d_refill,
+  input  logic                     i_d_known,
+  input  logic                     i_d_empty,
+  input  logic                     i_d_cand_valid,
+  input  fptr_t                    i_d_cand_fptr,
+  input  logic                     i_c_valid,
+  input  part_t                    i_c_part,
+  input  part_t                    i_draw_part,
+
+  // Draw unit
+  input  logic                     i_draw_valid,
+  input  fptr_t                    i_draw_fptr,
+  input  logic                     i_draw_next_valid,
+  input  fptr_t                    i_draw_next_fptr,
+  input  logic [2:0]               i_gen_fill,
+  input  region_t                  i_gen_rank       [4][REGIONS],
+  input  bitmap_t [PARTITIONS-1:0] i_unit_bitmap,
+  input  logic [4:0]               i_unit_count     [PARTITIONS],
+  input  region_t                  i_unit_below     [PARTITIONS][REGIONS],
+
+  // Conflict engine
+  input  logic [3:0]               i_conf_state,
+  input  logic                     i_conf_done,
+  input  logic [1:0]               i_conf_result,
+  input  logic                     i_conf_relocating,
+  input  logic [SKEWS*WAYS-1:0]    i_conf_mask,
+  input  fptr_t [SKEWS*WAYS-1:0]   i_conf_cand_fptr,
+  input  logic [2:0]               i_conf_rank      [SKEWS*WAYS],
+  input  logic [2:0]               i_conf_count,
+  input  logic [2:0]               i_conf_pick,
+  input  fptr_t                    i_conf_fptr,
+
+  // Relocation move and tag store
+  input  logic                     i_move_take,
+  input  rptr_t                    i_move_to,
+  input  tag_t                     i_tag            [SKEWS][SETS][WAYS],
+
+  // Register script and RAM clear
+  input  logic [2:0]               i_script_step,
+  input  logic                     i_script_access,
+  input  bitmap_t                  i_script_regions,
+  input  logic                     i_pready,
+  input  logic                     i_cnt_wait,
+  input  set_t                     i_clear_set,
+  input  logic                     i_clear_done
+);
+
+  localparam int unsigned GEN_DEPTH = 4;
+  localparam int unsigned COUNT_W   = $clog2(REGIONS + 1);
+  localparam int unsigned CANDS     = SKEWS * WAYS;
+  localparam int unsigned RANK_W    = $clog2(CANDS + 1);
+
+  // Conflict engine states and results
+  localparam logic [3:0] CONF_IDLE   = 4'd0;
+  localparam logic [3:0] CONF_DRAIN  = 4'd1;
+  localparam logic [3:0] CONF_COUNT  = 4'd5;
+  localparam logic [3:0] CONF_PICK   = 4'd6;
+  localparam logic [3:0] CONF_SELECT = 4'd7;
+  localparam logic [3:0] CONF_TAG    = 4'd8;
+  localparam logic [1:0] CONF_CHOICE = 2'd1;
+
+  function automatic logic in_bitmap(input bitmap_t bitmap, input fptr_t fptr);
+    return bitmap[fptr[FPTR_W-1-:REGION_W]];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Evicted entry
+  // ---------------------------------------------------------------------------
+
+  // Every install names the entry it evicts in its install command: the drawn
+  // candidate for a drawn install (also after a relocation), the picked tag's
+  // entry for a conflict choice. A relocation move keeps its entry.
+  bitmap_t own_bitmap;
+  logic    install_checked;
+  logic    install_ok;
+  logic    draw_checked;
+  logic    draw_ok;
+  logic    move_way_ok;
+  tag_t    move_tag;
+
+  assign own_bitmap      = i_part_bitmap[i_d_part];
+  assign install_checked = i_fire && i_install;
+  assign install_ok      = in_bitmap(own_bitmap, i_install_fptr);
+  assign draw_checked    = i_draw_try && !i_d_empty;
+  assign draw_ok         = in_bitmap(own_bitmap, i_d_cand_fptr);
+  assign move_way_ok     = 32'(i_move_to.way) < WAYS;
+  assign move_tag        = i_tag[i_move_to.skew][i_move_to.set][move_way_ok ? i_move_to.way : '0];
+
+  if (CHECKS) begin : g_checks
+    a_draw_region :
+    assert property (@(posedge i_clk) !(i_started && draw_checked) || draw_ok);
+
+    a_install_region :
+    assert property (@(posedge i_clk) !(i_started && install_checked) || install_ok);
+
+    // The invariants do not cover the tag store, so the move check is left
+    // out of the induction.
+    if (!INVARIANTS) begin : g_move
+      a_move_free :
+      assert property (@(posedge i_clk) !(i_stores_live && i_move_take) ||
+          (move_way_ok && !move_tag.valid));
+    end
+
+    // The decision never fires while the conflict engine runs. The RTL asserts
+    // this in simulation, and the cut proofs take it as an assumption.
+    a_conf_quiet :
+    assert property (@(posedge i_clk) !(i_started && (i_conf_state != CONF_IDLE)) || !i_fire);
+
+    // Reach
+    c_install_drawn :
+    cover property (@(posedge i_clk) i_started && install_checked && !i_choice);
+
+    c_install_choice :
+    cover property (@(posedge i_clk) i_started && install_checked && i_choice);
+
+    c_part1_install :
+    cover property (@(posedge i_clk) i_started && install_checked && (i_d_part == part_t'(1)));
+
+    c_part1_regions :
+    cover property (@(posedge i_clk) i_started && (i_part_bitmap[1] != '0));
+
+    c_move :
+    cover property (@(posedge i_clk) i_started && i_move_take);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Induction invariants
+  // ---------------------------------------------------------------------------
+
+  if (INVARIANTS) begin : g_invariants
+    logic fill_ok;
+    logic rank_ok;
+    logic count_ok;
+    logic port_ok;
+    logic cand_ok;
+    logic head_ok;
+    logic next_ok;
+    logic conf_owner_ok;
+    logic conf_state_ok;
+    logic conf_mask_ok;
+    logic conf_rank_ok;
+    logic conf_choice_ok;
+    part_t port_part;
+
+    // Draw unit, restated because SYNTHESIS removes its own checks
+    assign fill_ok = 32'(i_gen_fill) <= GEN_DEPTH;
+
+    always_comb begin
+      rank_ok = 1'b1;
+      for (int i = 0; i < GEN_DEPTH; i++) begin
+        for (int n = 1; n <= REGIONS; n++) begin
+          if ((i < 32'(i_gen_fill)) && (32'(i_gen_rank[i][n%REGIONS]) >= n)) rank_ok = 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      count_ok = 1'b1;
+      for (int p = 0; p < PARTITIONS; p++) begin
+        logic [COUNT_W-1:0] count;
+        count = '0;
+        for (int i = 0; i < REGIONS; i++) begin
+          count_ok &= i_unit_below[p][i] == REGION_W'(count);
+          count = count + COUNT_W'(i_unit_bitmap[p][i]);
+        end
+        count_ok &= i_unit_count[p] == count;
+      end
+    end
+
+    // Draw port and the decision's candidate
+    assign port_part = (i_d_refill || !i_c_valid) ? i_d_part : i_c_part;
+    assign port_ok   = !(i_d_valid || i_c_valid) || (i_draw_part == port_part);
+    assign cand_ok   = !(i_d_valid && i_d_cand_valid) ||
+        (i_d_known && (i_d_empty == (i_unit_bitmap[i_d_part] == '0)) &&
+         (i_d_empty || in_bitmap(i_unit_bitmap[i_d_part], i_d_cand_fptr)));
+    assign head_ok   = !(i_draw_valid && (i_part_bitmap[i_draw_part] != '0)) ||
+        in_bitmap(i_part_bitmap[i_draw_part], i_draw_fptr);
+    assign next_ok   = !(i_draw_next_valid && (i_part_bitmap[i_draw_part] != '0)) ||
+        in_bitmap(i_part_bitmap[i_draw_part], i_draw_next_fptr);
+
+    // Conflict engine
+    // The engine serves the decision it started for, and a choice mask, its
+    // ranks and the pick stay inside the decision's current bitmap.
+    assign conf_owner_ok = !((i_conf_state != CONF_IDLE) || i_conf_done) || i_d_valid;
+
+    // A result waits in the idle state, and the drain and relocation states
+    // belong to a relocation.
+    assign conf_state_ok = (!i_conf_done || (i_conf_state == CONF_IDLE)) &&
+        (((i_conf_state != CONF_DRAIN) && (i_conf_state < CONF_TAG)) || i_conf_relocating);
+
+    always_comb begin
+      logic counted;
+      counted      = (i_conf_state == CONF_COUNT) || (i_conf_state == CONF_PICK) ||
+          (i_conf_state == CONF_SELECT);
+      conf_mask_ok = 1'b1;
+      for (int c = 0; c < CANDS; c++) begin
+        if (counted && !i_conf_relocating && i_conf_mask[c]) begin
+          conf_mask_ok &= in_bitmap(own_bitmap, i_conf_cand_fptr[c]);
+        end
+      end
+    end
+
+    always_comb begin
+      logic [RANK_W-1:0] below;
+      below        = '0;
+      conf_rank_ok = 1'b1;
+      for (int c = 0; c < CANDS; c++) begin
+        if (i_conf_state >= CONF_PICK) conf_rank_ok &= i_conf_rank[c] == below;
+        below = below + RANK_W'(i_conf_mask[c]);
+      end
+      if (i_conf_state >= CONF_PICK) conf_rank_ok &= i_conf_count == below;
+      if (i_conf_state == CONF_SELECT) conf_rank_ok &= i_conf_pick < i_conf_count;
+    end
+
+    assign conf_choice_ok = !(i_conf_done && (i_conf_result == CONF_CHOICE)) ||
+        in_bitmap(own_bitmap, i_conf_fptr);
+
+    a_inv_gen_fill :
+    assert property (@(posedge i_clk) !i_started || fill_ok);
+
+    a_inv_rank_range :
+    assert property (@(posedge i_clk) !i_started || rank_ok);
+
+    a_inv_region_counts :
+    assert property (@(posedge i_clk) !i_started || count_ok);
+
+    a_inv_draw_port :
+    assert property (@(posedge i_clk) !i_started || port_ok);
+
+    a_inv_candidate :
+    assert property (@(posedge i_clk) !i_started || cand_ok);
+
+    a_inv_draw_head :
+    assert property (@(posedge i_clk) !i_started || head_ok);
+
+    a_inv_draw_next :
+    assert property (@(posedge i_clk) !i_started || next_ok);
+
+    a_inv_conf_owner :
+    assert property (@(posedge i_clk) !i_started || conf_owner_ok);
+
+    a_inv_conf_state :
+    assert property (@(posedge i_clk) !i_started || conf_state_ok);
+
+    a_inv_conf_mask :
+    assert property (@(posedge i_clk) !i_started || conf_mask_ok);
+
+    a_inv_conf_rank :
+    assert property (@(posedge i_clk) !i_started || conf_rank_ok);
+
+    a_inv_conf_choice :
+    assert property (@(posedge i_clk) !i_started || conf_choice_ok);
+
+    // Register script
+    // Regions leave a partition only in the script's second write, which ends
+    // before the tag clear does, so no decision sees a bitmap shrink.
+    if (SCRIPT) begin : g_script
+      logic script_ok;
+      logic quiet_ok;
+
+      always_comb begin
+        script_ok = !i_cnt_wait && (!i_script_access || i_pready);
+        if (i_script_step <= 3'd1) begin
+          script_ok &= !i_clear_done &&
+              (32'(i_clear_set) == 2 * 32'(i_script_step) + 32'(i_script_access));
+        end else begin
+          script_ok &= i_part_bitmap[0] == ~i_script_regions;
+          script_ok &= (i_part_bitmap[1] == '0) || (i_part_bitmap[1] == i_script_regions);
+          for (int p = 2; p < PARTITIONS; p++) script_ok &= i_part_bitmap[p] == '0;
+        end
+      end
+
+      assign quiet_ok = i_clear_done ||
+          (!i_c_valid && !i_d_valid && (i_conf_state == CONF_IDLE) && !i_conf_done);
+
+      a_inv_script :
+      assert property (@(posedge i_clk) !i_started || script_ok);
+
+      a_inv_quiet :
+      assert property (@(posedge i_clk) !i_started || quiet_ok);
+    end
+  end
+
+endmodule

@@ -1,0 +1,80 @@
+# =============================================================================
+# dbl_part.sby
+# Partition property of installs on the slice
+# =============================================================================
+
+[tasks]
+bmc
+cut_induct
+cut_pdr
+free_bitmap
+reach
+
+[options]
+bmc: mode bmc
+bmc: depth 20
+cut_induct: mode prove
+cut_induct: depth 6
+cut_pdr: mode prove
+free_bitmap: mode prove
+free_bitmap: depth 6
+reach: mode cover
+reach: depth 30
+timeout 1800
+
+[engines]
+bmc: smtbmc bitwuzla
+cut_induct: smtbmc yices
+cut_pdr: abc pdr
+free_bitmap: smtbmc yices
+reach: smtbmc bitwuzla
+
+[script]
+~free_bitmap: read_slang -f files.f --top dbl_formal_top -G PARTS=1 -G PARTITION_ONLY=1
+free_bitmap: read_slang -f files.f --top dbl_formal_top -G PARTS=0 -G PARTITION_ONLY=1
+# Units that cannot name the evicted entry are cut at the tag stage's ports
+cut_induct: script cut.ys
+cut_pdr: script cut.ys
+free_bitmap: script cut.ys
+free_bitmap: cutpoint w:u_dut.part_bitmap
+prep -top dbl_formal_top
+memory_map t:$mem_v2 r:WIDTH<200 %i
+
+[files]
+files.f
+cut.ys
+rtl/dbl_pkg.sv          ../rtl/dbl_pkg.sv
+rtl/lib/dbl_fifo.sv     ../rtl/lib/dbl_fifo.sv
+rtl/dbl_ingress_pool.sv   ../rtl/dbl_ingress_pool.sv
+rtl/dbl_ingress_queue.sv  ../rtl/dbl_ingress_queue.sv
+rtl/dbl_ingress_credit.sv ../rtl/dbl_ingress_credit.sv
+rtl/dbl_ingress_arb.sv    ../rtl/dbl_ingress_arb.sv
+rtl/dbl_ingress_out.sv    ../rtl/dbl_ingress_out.sv
+rtl/dbl_ingress.sv      ../rtl/dbl_ingress.sv
+rtl/dbl_idx_refresh.sv  ../rtl/dbl_idx_refresh.sv
+rtl/dbl_idx.sv          ../rtl/dbl_idx.sv
+rtl/dbl_tag_ram.sv      ../rtl/dbl_tag_ram.sv
+rtl/dbl_tag_cmp.sv      ../rtl/dbl_tag_cmp.sv
+rtl/dbl_tag_conf.sv     ../rtl/dbl_tag_conf.sv
+rtl/dbl_tag.sv          ../rtl/dbl_tag.sv
+rtl/dbl_repl_draw.sv    ../rtl/dbl_repl_draw.sv
+rtl/dbl_repl.sv         ../rtl/dbl_repl.sv
+rtl/dbl_mshr_chain.sv   ../rtl/dbl_mshr_chain.sv
+rtl/dbl_mshr_wait.sv    ../rtl/dbl_mshr_wait.sv
+rtl/dbl_mshr_read.sv    ../rtl/dbl_mshr_read.sv
+rtl/dbl_mshr_cmd.sv     ../rtl/dbl_mshr_cmd.sv
+rtl/dbl_mshr_retire.sv  ../rtl/dbl_mshr_retire.sv
+rtl/dbl_mshr_trk.sv     ../rtl/dbl_mshr_trk.sv
+rtl/dbl_mshr_wbb.sv     ../rtl/dbl_mshr_wbb.sv
+rtl/dbl_mshr.sv         ../rtl/dbl_mshr.sv
+rtl/dbl_data_rsp.sv     ../rtl/dbl_data_rsp.sv
+rtl/dbl_data.sv         ../rtl/dbl_data.sv
+rtl/dbl_csr_walk.sv     ../rtl/dbl_csr_walk.sv
+rtl/dbl_csr.sv          ../rtl/dbl_csr.sv
+rtl/dbl_top.sv          ../rtl/dbl_top.sv
+formal/dbl_formal_pkg.sv  dbl_formal_pkg.sv
+formal/lib/dbl_ram_sp.sv  lib/dbl_ram_sp.sv
+formal/lib/dbl_ram_2p.sv  lib/dbl_ram_2p.sv
+formal/lib/dbl_perm.sv    lib/dbl_perm.sv
+formal/dbl_formal_part.sv dbl_formal_part.sv
+formal/dbl_formal_top.sv  dbl_formal_top.sv
