@@ -86,8 +86,8 @@ location written by the maintenance port in the current cycle. Both terms
 covered the cycles between a release's metadata clear and its tag write,
 which no longer exist, and both have been removed.
 
-1.4 Draw harness
-----------------
+1.4 Draw harness and partition checker
+--------------------------------------
 
 The draw unit presents two candidates, the queue head (``o_draw_*``) and the
 word behind it (``o_draw_next_*``). Property 4 is asserted for both. The draw
@@ -97,6 +97,26 @@ below its region count for every count from 1 to 16 (``a_rank_range``), and
 the registered region counts and the counts of set bits below each region
 agree with the registered bitmaps (``a_region_counts``). The unit asserts the
 first two itself, but only in simulation.
+
+On the slice, property 4 is held in ``formal/dbl_formal_part.sv`` (module
+``dbl_formal_part``), of which the slice harness has one instance. Every
+install names the entry it evicts in its install command (``dec_fptr`` of
+``dbl_tag``), and the checker asserts that this entry lies in a region of the
+request's partition. The table below gives that entry for every kind of
+install.
+
+===================================  ===================================================================
+Install                              Evicted entry
+===================================  ===================================================================
+Drawn victim of a Read or Write      The registered candidate of the decision (``d_cand_fptr_r``).
+Drawn victim of a Stash              As for a Write, because a Stash installs exactly as a Write does.
+Drawn victim after a relocation      The registered candidate, drawn after the move into the way left.
+Conflict choice                      The entry of the picked tag (``pick_fptr_r`` of ``dbl_tag_conf``).
+Relocation move                      None. The tag keeps its entry and moves to an empty way.
+===================================  ===================================================================
+
+A move is checked on its own by ``a_move_free``, which asserts that the way a
+move is taken to holds no valid tag, so that no line is dropped.
 
 1.5 Slice harness parameters
 ----------------------------
@@ -128,9 +148,12 @@ Order  Register                     Value
 4      ``DOMAIN_PART[1]`` (0x404)   1
 =====  ===========================  ==========
 
-Domain 0 stays in partition 0 and domain 1 moves to partition 1. A write
-that would overlap another partition's bitmap is refused with ``PSLVERR``,
-which the script ignores.
+Write 2 removes B from partition 0, and the walker then holds B until it has
+walked it, which starts only after the RAM clear. Write 3 is refused with
+``PSLVERR`` while B waits or is walked, so the script repeats it until it is
+taken, and domain 1 moves to partition 1 only after that. Partition 1 thus
+gains its regions under traffic. Regions leave a partition only in write 2,
+which ends before the tag RAM clear does.
 
 2. Properties
 =============
@@ -145,34 +168,42 @@ No.  Assertion                 Expression
 1    ``a_meta_to_tag``         Every valid metadata word whose entry is not busy has an RPTR with a way below 3, and the tag there is valid and names the entry.
 2    ``a_one_tag``             No two valid tags whose entries are not busy hold the same address and domain.
 3    ``a_hit_domain``          When the decision fires a read, write or Clean-Invalidate hit, the tag at ``hit_loc`` is valid, holds the request's domain and address and names ``hit_fptr``, and the metadata of ``hit_fptr`` is valid and points at ``hit_loc``.
-4    ``a_draw_region``         When the partition's bitmap is not empty, the region of the queue head (``o_draw_fptr``) is set in the bitmap of ``i_draw_part``. The draw harness checks every cycle with ``o_draw_valid``, the slice harness the registered candidate in every cycle with ``o_draw_take``.
+4    ``a_draw_region``         When the partition's bitmap is not empty, the region of the drawn entry is set in the current bitmap of the request's partition. The draw harness checks the queue head (``o_draw_fptr``) of ``i_draw_part`` in every cycle with ``o_draw_valid``, the slice harness the registered candidate in every cycle in which a victim draw is taken (``draw_try``).
 4    ``a_draw_next_region``    As ``a_draw_region`` for ``o_draw_next_fptr`` in every cycle with ``o_draw_next_valid`` (draw harness only).
-4    ``a_install_region``      When the decision fires an install, the region of the entry it evicts (``d_cand_fptr_r``) is set in the current bitmap of the request's partition (slice harness only).
+4    ``a_install_region``      When the decision fires an install, the region of the entry it evicts (``dec_fptr``, section 1.4) is set in the current bitmap of the request's partition (slice harness only).
+4    ``a_move_free``           When the install engine takes a relocation move, the target way holds no valid tag (slice harness, without ``PARTITION_ONLY``).
 5    ``a_answer_bound``        The request whose ID equals a free constant is answered (last response beat taken) fewer than ``BOUND`` cycles after its last request beat is taken, with memory answering within ``MEM_LATENCY`` cycles and the response port always ready.
 ===  ========================  =============================================================================
 
-Properties 1 to 3 are checked once both RAM clears are done. In the slice
-harness property 4 sees two partitions only with ``PARTS`` set, and
-otherwise the reset bitmap, which holds every region.
+Properties 1 to 3 and ``a_move_free`` are checked once both RAM clears are
+done. In the slice harness property 4 sees two partitions only with ``PARTS``
+set, and otherwise the reset bitmap, which holds every region. Without a
+write of ``MODE`` the slice makes no relocation, so ``a_move_free`` is checked
+on the slice only in simulation (section 4).
 
 The slice harness also carries the cover statements of the table below,
 which measure how far a run gets. The draw harness covers a take of the head
 (``c_draw_take``) and a take with a valid second word (``c_draw_next``).
 
-======================  ======================================================================
-Cover                   Event
-======================  ======================================================================
-``c_answer``            A response ends.
-``c_install``           An install or invalidation retires.
-``c_part1_install``     An install of partition 1 fires (``PARTS`` only).
-``c_hit``               A hit fires.
-``c_evict``             An install evicts a valid entry.
-``c_writeback``         A write-back address is taken on AW.
-``c_release``           A release completes.
-``c_replay_hit``        A replayed waiter hits.
-``c_replay_primary``    A replayed waiter misses and becomes the primary of its tracker (the R3 path).
-``c_give_up``           A miss is served uncached after four locked draws (the R7 path).
-======================  ======================================================================
+=======================  ======================================================================
+Cover                    Event
+=======================  ======================================================================
+``c_answer``             A response ends.
+``c_install``            An install or invalidation retires.
+``c_part1_install``      An install of partition 1 fires (``PARTS`` only).
+``c_part1_regions``      Partition 1 holds a region (``PARTS`` only).
+``c_install_drawn``      An install of a drawn victim fires.
+``c_install_choice``     A conflict choice fires.
+``c_install_relocated``  An install fires after a relocation.
+``c_move``               The install engine takes a relocation move.
+``c_hit``                A hit fires.
+``c_evict``              An install evicts a valid entry.
+``c_writeback``          A write-back address is taken on AW.
+``c_release``            A release completes.
+``c_replay_hit``         A replayed waiter hits.
+``c_replay_primary``     A replayed waiter misses and becomes the primary of its tracker (the R3 path).
+``c_give_up``            A miss is served uncached after four locked draws (the R7 path).
+=======================  ======================================================================
 
 3. Results
 ==========
@@ -195,7 +226,11 @@ Run                  Harness             Engine                  Mode           
 ``draw_full``        draw, full size     smtbmc yices            k-induction      proved               35 s
 ``formal_safety``    slice               smtbmc bitwuzla         BMC, depth 20    no counterexample    82 s
 ``formal_bound``     slice, prompt       smtbmc bitwuzla         BMC, depth 20    no counterexample    72 s
+``part_cut_induct``  slice, cut          smtbmc yices            k-induction      proved               62 s
 ===================  ==================  ======================  ===============  ===================  ======
+
+The three draw rows and ``part_cut_induct`` were measured again on this RTL,
+two runs at a time under a load of about 12 (section 3.4).
 
 The draw proofs pass by k-induction with a depth limit of 8. Both draw
 assertions are reachable: the ``reach`` task of ``formal/dbl_draw.sby``
@@ -291,14 +326,15 @@ the set of its address under the index function and that keep a second
 install of an address out while a tracker for it is active, and none of them
 was written.
 
-3.4 Induction of the partition property
----------------------------------------
+3.4 Proof of the partition property
+-----------------------------------
 
-The ``part_induct`` task reads the slice harness with ``PARTS`` = 1 and
-``PARTITION_ONLY`` = 1 and runs k-induction to depth 4 on the two region
-assertions of the slice (``a_draw_region``, ``a_install_region``) and the
-strengthening invariants of the table below. None of them constrains the
-tag and metadata stores, the trackers or the memory model.
+The runs of property 4 on the slice are the tasks of ``formal/dbl_part.sby``.
+Except ``free_bitmap``, every task reads the slice harness with ``PARTS`` = 1
+and ``PARTITION_ONLY`` = 1, which asserts ``a_draw_region``,
+``a_install_region`` and ``a_conf_quiet`` of the checker with the
+strengthening invariants of the table below. No invariant constrains the tag
+and metadata stores, the trackers or the memory model.
 
 =========================  ============================================================================
 Invariant                  Statement
@@ -306,17 +342,77 @@ Invariant                  Statement
 ``a_inv_gen_fill``         The draw queue holds at most four words.
 ``a_inv_rank_range``       Every queued rank is below its region count, for every count from 1 to 16.
 ``a_inv_region_counts``    The registered region counts and the counts of set bits below each region agree with the registered bitmaps of the draw unit.
-``a_inv_draw_port``        The partition on the draw port is the decision stage's while it refills its candidate or the compare stage is empty, and the compare stage's otherwise.
+``a_inv_draw_port``        While the compare or decision stage holds an operation, the partition on the draw port is the decision stage's while it refills its candidate or the compare stage is empty, and the compare stage's otherwise.
 ``a_inv_candidate``        A decision with a valid candidate knows its draw, its empty flag matches the registered bitmap of its partition, and unless that bitmap is empty the candidate's region is set in it.
 ``a_inv_draw_head``        A valid queue head of a non-empty bitmap lies in the current bitmap of the port's partition.
 ``a_inv_draw_next``        As ``a_inv_draw_head`` for the word behind the head.
+``a_inv_conf_owner``       While the conflict engine runs or holds a result, the decision stage holds an operation.
+``a_inv_conf_state``       A result is held only in the idle state, and the drain and relocation states occur only during relocation attempts.
+``a_inv_conf_mask``        From the count to the select state of a conflict choice, every masked candidate's entry lies in the current bitmap of the decision's partition.
+``a_inv_conf_rank``        From the pick state on, every candidate's rank is the number of masked candidates before it, the count is the number of masked candidates, and in the select state the pick is below the count.
+``a_inv_conf_choice``      A held conflict choice names an entry in the current bitmap of the decision's partition.
+``a_inv_script``           Up to write 2 of the script, the set counter of the tag RAM clear equals twice the number of writes done plus one in an access phase, so the clear is not done, and the bitmaps hold their reset values. After write 2, partition 0 holds not B, partition 1 holds nothing or B and the others nothing. ``PREADY`` is high in every access phase, and write 2 is never refused.
+``a_inv_quiet``            Before the tag RAM clear is done, the compare and decision stages are empty and the conflict engine is idle with no result.
 =========================  ============================================================================
 
-The ``part_induct`` task was started once in this round and stopped while
-its model was being written, before the solver ran, so the induction has
-no result. The ``part`` task (BMC, depth 18) was not run. The only bounded
-figure with two partitions is the ``deep`` run of section 3.2, with no
-counterexample through step 14.
+The unbounded proof (``cut_induct``) is made on a cut model. Cut points
+(``formal/cut.ys``, ``cutpoint``) replace the signals of the table below by
+inputs that are free in every cycle, and logic that then drives no property
+is removed. A cut only adds behaviour, so a pass of the cut model holds for
+the slice. The tag stage (lookup control, compare, decision, pending list,
+conflict engine and the clear counter of the tag RAM), the draw unit without
+its generator, the register file and the register script are kept exact.
+
+==============================================================  =======================================================
+Cut signals                                                     Replaced unit output
+==============================================================  =======================================================
+``idx_valid``, ``idx_req``, ``idx_set``                         Lookups from the index unit, any request and sets.
+``reloc_idx_ready``, ``reloc_set_valid``, ``reloc_set``         Relocation index of the other skew.
+``lock_valid``, ``lock_fptr``, ``search``, ``alloc_*``          Held entries, tracker search and allocation.
+``repl_quiet``, ``move_*``, ``rcmd_ready``, ``dec_dcmd_ready``  Install engine handshakes.
+``maint``, ``maint_retire``                                     Tag writes and retirements of the install engine.
+``usable_ways``, ``tie_skew1``, ``reloc_attempts``              ``MODE`` fields, so relocation is on or off at will.
+``u_tag.rd_tag``                                                Tag RAM read data.
+``u_repl.u_draw.gen_out``                                       Generator words of the draw unit.
+``u_csr.walk_regions``                                          Regions the walker holds, so write 3 is taken or refused at will.
+==============================================================  =======================================================
+
+The cut proof takes one assumption, ``a_conf_quiet``: the decision does not
+fire while the conflict engine runs. ``dbl_tag`` asserts the same in
+simulation. Without it the free tag RAM data lets a re-read turn the held
+miss into a hit, which then fires and leaves the engine to the next
+operation. In the slice a re-read cannot bring the request's own line into
+its sets, because an install of that line in flight would have made the
+request merge. The assumption is not proved. It is asserted in the ``bmc``
+task and by ``dbl_tag`` in the simulation runs of section 4, and neither saw
+it fail.
+
+The table below gives the runs of ``formal/dbl_part.sby`` on this RTL. They
+were made two at a time on the shared machine under a load of about 12.
+
+===============  =======================  ================  =====================  ===========================================  ======
+Task             Model                    Engine            Mode                   Result                                       Time
+===============  =======================  ================  =====================  ===========================================  ======
+``cut_induct``   cut                      smtbmc yices      k-induction, depth 3   proved                                       62 s
+``bmc``          slice                    smtbmc bitwuzla   BMC, depth 20          no counterexample                            220 s
+``cut_reach``    cut                      smtbmc yices      cover, depth 16        see below                                    180 s
+``free_bitmap``  cut, bitmaps free        smtbmc bitwuzla   BMC, depth 18          counterexample at step 15 (section 5)        FREE_TIME
+===============  =======================  ================  =====================  ===========================================  ======
+
+In the cut model ``c_part1_regions`` is reached at step 8, ``c_install_drawn``
+and ``c_part1_install`` at step 10 and ``c_install_choice`` at step 15, so
+drawn installs of both partitions and conflict choices are all within the
+proof. ``c_move`` was not reached within 16 steps. On the slice itself the
+depth-20 ``bmc`` run reaches no install, so its pass states no more than
+that the invariants hold in the first 20 cycles after reset.
+
+``free_bitmap`` replaces the register file's bitmaps by free inputs, so any
+sequence of ``PART_REGIONS`` writes is allowed, and leaves out the
+invariants, which assume that regions leave a partition only before
+traffic. It checks assertions from step 12 on (``skip``). Its failure is the
+finding of section 5, and ``cut_induct`` therefore holds only for the
+register script, in which regions leave a partition before the first
+lookup.
 
 3.5 Response bound
 ------------------
@@ -378,8 +474,9 @@ Assertion               Geometry       Check
 ``a_one_tag``           formal         As property 2, over all 276 pairs of locations.
 ``a_hit_pointers``      all            On every hit, the tag at ``hit_loc`` names ``hit_fptr`` and the metadata points back.
 ``a_hit_domain``        all            On every hit, the tag holds the request's domain and address.
-``a_draw_region``       all            As property 4 for the registered candidate, whenever a draw is taken.
-``a_install_region``    all            As ``a_install_region`` of the slice harness, on every install that fires.
+``a_draw_region``       all            As property 4 for the registered candidate, whenever a victim draw is taken (``draw_try``).
+``a_install_region``    all            As ``a_install_region`` of the slice harness, on the evicted entry (``dec_fptr``) of every install that fires, conflict choices included.
+``a_move_free``         all            When the install engine takes a relocation move, the target way of the tag copy holds no valid tag.
 ``a_answer_id``         all            While a request of an ID is open, a response of that ID ends within ``RESPONSE_BOUND`` (4096) cycles in which the response channel could move.
 ``a_answer_gap``        all            While a request is open, a response ends within ``RESPONSE_BOUND`` (4096) cycles in which the response channel could move.
 ======================  =============  ==========================================================================
@@ -404,6 +501,21 @@ entries of ``smoke``, ``merge``, ``random_serial`` (seeds 1, 2 and 5) and
 nine tests passed, and no assertion of ``dbl_props`` failed. The layout-size
 and full-size entries of these tests were not run in this round, because
 their builds did not finish in the time available.
+
+After ``a_install_region`` moved to the evicted entry and ``a_move_free`` was
+added, the partition, walker, stash, conflict and relocation tests were run
+with ``dv/run_tests.py --build-dir build/fvpart --jobs 2`` on a list of 21
+entries: ``walk_serial``, ``walk_reset``, ``region_reassign``,
+``stash_partition`` and ``part_victim_stats`` at the formal and layout sizes,
+``partition_shares`` and ``r11_reloc_isolation`` at the layout size, and
+``partition_min_limit``, ``conflict_eviction`` (two seeds), ``conflict_locked``
+(two seeds) and ``relocation_serial`` (seeds 1, 3 and 4) at the formal size,
+with ``relocation_serial`` seed 6 at the layout size. Nineteen passed. The two
+that failed, ``conflict_locked`` seed 2 and ``r11_reloc_isolation``, fail in
+their own checks and are listed in ``dv/tests/known_issues.list``. No
+assertion of ``dbl_props`` or of the RTL fired in any of the 21 runs, and the
+relocation tests take moves, so ``a_move_free`` and the RTL's ``a_conf_quiet``
+held over them.
 
 5. Findings
 ===========
@@ -438,8 +550,6 @@ Task             Mode         Depth  Parameters
 ``safety``       BMC          20     none
 ``bound``        BMC          20     ``MEM_LATENCY`` = 1, ``BOUND`` = 12
 ``bound_slow``   BMC          20     ``MEM_LATENCY`` = 3, ``BOUND`` = 16
-``part``         BMC          18     ``PARTS`` = 1
-``part_induct``  k-induction  4      ``PARTS`` = 1, ``PARTITION_ONLY`` = 1
 ``deep``         BMC          30     none
 ``reach``        cover        36     none
 ``pdr``          abc pdr             none
@@ -447,8 +557,13 @@ Task             Mode         Depth  Parameters
 ``invariants``   BMC          20     ``INDUCT`` = 1
 ===============  ===========  =====  ==========================================================
 
-``make formal`` runs ``safety`` and ``bound``, with the three draw tasks of ``dbl_draw.sby``. The other tasks are not in it.The ``reach`` task of ``dbl_draw.sby`` is not in ``make
-formal`` either. A ``reach`` task fails whenever
-a cover statement is out of reach, which measures the runs rather than the
-design. The ``pdr`` task runs ``abc pdr`` on the slice harness without the
+The tasks of ``dbl_part.sby`` are given in section 3.4. ``make formal`` runs
+``safety`` and ``bound``, the three draw tasks of ``dbl_draw.sby`` and
+``cut_induct`` of ``dbl_part.sby``. The other tasks are not in it.
+``make formal-part`` runs ``bmc`` and ``free_bitmap`` of ``dbl_part.sby``
+outside CI, and fails for as long as ``free_bitmap`` finds the counterexample
+of section 5. The ``reach`` tasks of ``dbl_draw.sby`` and ``dbl_part.sby``
+are not in ``make formal`` either. A ``reach`` task fails whenever a cover
+statement is out of reach, which measures the runs rather than the design.
+The ``pdr`` task runs ``abc pdr`` on the slice harness without the
 invariants.

@@ -8,8 +8,6 @@ safety
 deep
 bound
 bound_slow
-part
-part_induct
 reach
 pdr
 induct
@@ -20,8 +18,6 @@ safety: mode bmc
 deep: mode bmc
 bound: mode bmc
 bound_slow: mode bmc
-part: mode bmc
-part_induct: mode prove
 reach: mode cover
 pdr: mode prove
 induct: mode prove
@@ -30,8 +26,6 @@ safety: depth 20
 deep: depth 30
 bound: depth 20
 bound_slow: depth 20
-part: depth 18
-part_induct: depth 4
 reach: depth 36
 induct: depth 3
 invariants: depth 20
@@ -47,8 +41,6 @@ deep: read_slang -f files.f --top dbl_formal_top
 reach: read_slang -f files.f --top dbl_formal_top
 bound: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1 -G BOUND=12
 bound_slow: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=3 -G BOUND=16
-part: read_slang -f files.f --top dbl_formal_top -G PARTS=1
-part_induct: read_slang -f files.f --top dbl_formal_top -G PARTS=1 -G PARTITION_ONLY=1
 pdr: read_slang -f files.f --top dbl_formal_top
 induct: read_slang -f files.f --top dbl_formal_top -G INDUCT=1 -G BIJECTION_ONLY=1
 invariants: read_slang -f files.f --top dbl_formal_top -G INDUCT=1

@@ -65,6 +65,7 @@ module dbl_formal_part
   input  logic                     i_script_access,
   input  bitmap_t                  i_script_regions,
   input  logic                     i_pready,
+  input  logic                     i_pslverr,
   input  logic                     i_cnt_wait,
   input  set_t                     i_clear_set,
   input  logic                     i_clear_done
@@ -83,6 +84,7 @@ module dbl_formal_part
   localparam logic [3:0] CONF_SELECT = 4'd7;
   localparam logic [3:0] CONF_TAG    = 4'd8;
   localparam logic [1:0] CONF_CHOICE = 2'd1;
+  localparam logic [1:0] CONF_RELOC  = 2'd2;
 
   function automatic logic in_bitmap(input bitmap_t bitmap, input fptr_t fptr);
     return bitmap[fptr[FPTR_W-1-:REGION_W]];
@@ -137,6 +139,10 @@ module dbl_formal_part
 
     c_install_choice :
     cover property (@(posedge i_clk) i_started && install_checked && i_choice);
+
+    c_install_relocated :
+    cover property (@(posedge i_clk) i_started && install_checked && i_conf_done &&
+        (i_conf_result == CONF_RELOC));
 
     c_part1_install :
     cover property (@(posedge i_clk) i_started && install_checked && (i_d_part == part_t'(1)));
@@ -288,6 +294,8 @@ module dbl_formal_part
         if (i_script_step <= 3'd1) begin
           script_ok &= !i_clear_done &&
               (32'(i_clear_set) == 2 * 32'(i_script_step) + 32'(i_script_access));
+          script_ok &= (i_part_bitmap[0] == '1) && !(i_script_access && i_pslverr);
+          for (int p = 1; p < PARTITIONS; p++) script_ok &= i_part_bitmap[p] == '0;
         end else begin
           script_ok &= i_part_bitmap[0] == ~i_script_regions;
           script_ok &= (i_part_bitmap[1] == '0) || (i_part_bitmap[1] == i_script_regions);

@@ -1264,6 +1264,7 @@ module dbl_formal_top
     .i_script_access   (apb_access_r),
     .i_script_regions  (part1_regions_r),
     .i_pready          (u_dut.u_csr.pready_r),
+    .i_pslverr         (apb_pslverr),
     .i_cnt_wait        (u_dut.u_csr.cnt_wait_r),
     .i_clear_set       (u_dut.u_tag.u_ram.clear_set_r),
     .i_clear_done      (u_dut.u_tag.clear_done)

@@ -6,27 +6,29 @@
 [tasks]
 bmc
 cut_induct
-cut_pdr
 free_bitmap
+cut_reach
 reach
 
 [options]
 bmc: mode bmc
 bmc: depth 20
 cut_induct: mode prove
-cut_induct: depth 6
-cut_pdr: mode prove
-free_bitmap: mode prove
-free_bitmap: depth 6
+cut_induct: depth 3
+free_bitmap: mode bmc
+free_bitmap: depth 18
+free_bitmap: skip 12
+cut_reach: mode cover
+cut_reach: depth 26
 reach: mode cover
-reach: depth 30
+reach: depth 24
 timeout 1800
 
 [engines]
 bmc: smtbmc bitwuzla
 cut_induct: smtbmc yices
-cut_pdr: abc pdr
-free_bitmap: smtbmc yices
+free_bitmap: smtbmc bitwuzla
+cut_reach: smtbmc yices
 reach: smtbmc bitwuzla
 
 [script]
@@ -34,9 +36,12 @@ reach: smtbmc bitwuzla
 free_bitmap: read_slang -f files.f --top dbl_formal_top -G PARTS=0 -G PARTITION_ONLY=1
 # Units that cannot name the evicted entry are cut at the tag stage's ports
 cut_induct: script cut.ys
-cut_pdr: script cut.ys
 free_bitmap: script cut.ys
+cut_reach: script cut.ys
+cut_reach: chformal -cover -remove c:* c:u_part.* %d
+reach: chformal -cover -remove c:* c:u_part.* %d
 free_bitmap: cutpoint w:u_dut.part_bitmap
+free_bitmap: chformal -remove c:u_part.g_invariants.*
 prep -top dbl_formal_top
 memory_map t:$mem_v2 r:WIDTH<200 %i
 

@@ -8,16 +8,22 @@ FORMAL_TIMEOUT ?= 3600
 
 # sby file and task of every run
 FORMAL_RUNS    := dbl_draw:formal dbl_draw:layout dbl_draw:full \
-                  dbl_formal:safety dbl_formal:bound
+                  dbl_formal:safety dbl_formal:bound dbl_part:cut_induct
 
-.PHONY: formal
+# Longer partition runs, outside CI
+FORMAL_PART_RUNS := dbl_part:bmc dbl_part:free_bitmap
+
+.PHONY: formal formal-part
+
+formal: RUNS = $(FORMAL_RUNS)
+formal-part: RUNS = $(FORMAL_PART_RUNS)
 
 # A run passes only when sby reports PASS. FAIL, UNKNOWN, ERROR, TIMEOUT or a
 # missing status file fail the target, so an undecided proof never passes.
-formal:
+formal formal-part:
 	@mkdir -p $(FORMAL_DIR)
 	@status=0; \
-	for run in $(FORMAL_RUNS); do \
+	for run in $(RUNS); do \
 	  file=$${run%%:*}; task=$${run##*:}; name=$${file#dbl_}_$$task; \
 	  dir=$(CURDIR)/$(FORMAL_DIR)/$$name; log=$(CURDIR)/$(FORMAL_DIR)/$$name.log; \
 	  start=$$(date +%s); \
