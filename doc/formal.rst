@@ -396,20 +396,23 @@ Task             Model                    Engine            Mode                
 ``cut_induct``   cut                      smtbmc yices      k-induction, depth 3   proved                                       62 s
 ``bmc``          slice                    smtbmc bitwuzla   BMC, depth 20          no counterexample                            220 s
 ``cut_reach``    cut                      smtbmc yices      cover, depth 16        see below                                    180 s
-``free_bitmap``  cut, bitmaps free        smtbmc bitwuzla   BMC, depth 18          counterexample at step 15 (section 5)        FREE_TIME
+``free_bitmap``  cut, bitmaps free        smtbmc bitwuzla   BMC, depth 18          counterexample at step 15 (section 5)        702 s
 ===============  =======================  ================  =====================  ===========================================  ======
 
 In the cut model ``c_part1_regions`` is reached at step 8, ``c_install_drawn``
 and ``c_part1_install`` at step 10 and ``c_install_choice`` at step 15, so
 drawn installs of both partitions and conflict choices are all within the
-proof. ``c_move`` was not reached within 16 steps. On the slice itself the
-depth-20 ``bmc`` run reaches no install, so its pass states no more than
-that the invariants hold in the first 20 cycles after reset.
+proof. ``c_move`` was not reached within 16 steps. On the uncut slice the
+``reach`` task (cover, depth 24) reached ``c_install_drawn`` at step 13 and
+``c_part1_regions`` at step 16, after the walk of B, so the depth-20 ``bmc``
+run covers drawn installs of partition 0 but no conflict choice. REACH_MORE
 
 ``free_bitmap`` replaces the register file's bitmaps by free inputs, so any
 sequence of ``PART_REGIONS`` writes is allowed, and leaves out the
 invariants, which assume that regions leave a partition only before
-traffic. It checks assertions from step 12 on (``skip``). Its failure is the
+traffic. It checks assertions from step 12 on (``skip``). It found the
+counterexample in 110 s and took the rest of its time to write the trace.
+Its failure is the
 finding of section 5, and ``cut_induct`` therefore holds only for the
 register script, in which regions leave a partition before the first
 lookup.
@@ -447,7 +450,7 @@ No.  Status
 1    Bounded, depth 20 (``safety``), on the slice harness. No counterexample. Not proved: the induction of section 3.3 is not closed.
 2    Bounded, depth 20 (``safety``), on the slice harness. No counterexample. Not proved. No invariant yet ties a pending install to the absence of its address in the store (tracker search, merges and the placement of tags by the index function).
 3    Bounded, depth 20 (``safety``), on the slice harness. No counterexample, but no run reaches a hit (section 3.2).
-4    Proved (unbounded, k-induction) on ``dbl_repl_draw`` at the formal, layout and full sizes, for both candidates. On the slice with two partitions (``a_install_region``), bounded at depth 15 (``deep`` with the partition script); the induction of section 3.4 has no result.
+4    Proved (unbounded, k-induction) on ``dbl_repl_draw`` at the formal, layout and full sizes, for both candidates. On the slice with the partition script, proved for every install (drawn victims, conflict choices, installs after a relocation) on the cut model of section 3.4, under the assumption ``a_conf_quiet``, and bounded at depth 20 on the uncut slice. Not proved for ``PART_REGIONS`` writes under traffic: a conflict choice can evict an entry of a region removed after its mask was formed (section 5).
 5    Bounded, depth 20, ``BOUND`` = 12, memory answering at once, on the slice harness before this round's change. No counterexample. Not rerun. Not proved for a loaded slice, and R3 and R7 are not reached.
 ===  ========================================================================================
 
@@ -520,7 +523,20 @@ held over them.
 5. Findings
 ===========
 
-No property of the requirements failed in any run, and no induction step
+Property 4 fails when a region leaves a partition while a conflict choice
+of that partition is under way. The conflict engine (``dbl_tag_conf``) forms
+its candidate mask from the bitmap in the mask state and does not look at the
+bitmap again, and the decision fires the choice without a check of its own.
+In the counterexample of ``free_bitmap`` the mask holds a candidate whose
+region is set, the bitmap then loses that region, and the choice fires
+later and evicts that entry. The interface specification (section 8.4)
+requires that no conflict choice uses a removed region from the cycle after
+the write's access phase. The same gap lets a walk pass the entry before
+the choice's install writes it, so a line of the partition can stay in a
+region it no longer owns. The drawn victims do not have this gap, because a
+changed bitmap holds the draw port invalid for a cycle, which drops the
+registered candidate. No
+other property of the requirements failed in any run, and no induction step
 ended in a state that was shown to be reachable. The simulation runs of
 section 4 raised no assertion of ``dbl_props``. The release window of the
 earlier RTL, in which a released entry's metadata was cleared before its tag,

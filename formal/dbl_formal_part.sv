@@ -6,85 +6,85 @@
 module dbl_formal_part
   import dbl_pkg::*;
 #(
-  parameter bit CHECKS     = 1'b1,
-  parameter bit INVARIANTS = 1'b0,
-  parameter bit SCRIPT     = 1'b0
+    parameter bit CHECKS     = 1'b1,
+    parameter bit INVARIANTS = 1'b0,
+    parameter bit SCRIPT     = 1'b0
 ) (
-  input  logic                     i_clk,
-  input  logic                     i_started,
-  input  logic                     i_stores_live,
-  input  bitmap_t [PARTITIONS-1:0] i_part_bitmap,
+    input logic                     i_clk,
+    input logic                     i_started,
+    input logic                     i_stores_live,
+    input bitmap_t [PARTITIONS-1:0] i_part_bitmap,
 
-  // Decision stage
-  input  logic                     i_fire,
-  input  logic                     i_install,
-  input  logic                     i_choice,
-  input  fptr_t                    i_install_fptr,
-  input  logic                     i_draw_try,
-  input  logic                     i_d_valid,
-  input  part_t                    i_d_part,
-  input  logic                     i_d_refill,
-  input  logic                     i_d_known,
-  input  logic                     i_d_empty,
-  input  logic                     i_d_cand_valid,
-  input  fptr_t                    i_d_cand_fptr,
-  input  logic                     i_c_valid,
-  input  part_t                    i_c_part,
-  input  part_t                    i_draw_part,
+    // Decision stage
+    input logic  i_fire,
+    input logic  i_install,
+    input logic  i_choice,
+    input fptr_t i_install_fptr,
+    input logic  i_draw_try,
+    input logic  i_d_valid,
+    input part_t i_d_part,
+    input logic  i_d_refill,
+    input logic  i_d_known,
+    input logic  i_d_empty,
+    input logic  i_d_cand_valid,
+    input fptr_t i_d_cand_fptr,
+    input logic  i_c_valid,
+    input part_t i_c_part,
+    input part_t i_draw_part,
 
-  // Draw unit
-  input  logic                     i_draw_valid,
-  input  fptr_t                    i_draw_fptr,
-  input  logic                     i_draw_next_valid,
-  input  fptr_t                    i_draw_next_fptr,
-  input  logic [2:0]               i_gen_fill,
-  input  region_t                  i_gen_rank       [4][REGIONS],
-  input  bitmap_t [PARTITIONS-1:0] i_unit_bitmap,
-  input  logic [4:0]               i_unit_count     [PARTITIONS],
-  input  region_t                  i_unit_below     [PARTITIONS][REGIONS],
+    // Draw unit
+    input logic                     i_draw_valid,
+    input fptr_t                    i_draw_fptr,
+    input logic                     i_draw_next_valid,
+    input fptr_t                    i_draw_next_fptr,
+    input logic    [           2:0] i_gen_fill,
+    input region_t                  i_gen_rank       [         4][REGIONS],
+    input bitmap_t [PARTITIONS-1:0] i_unit_bitmap,
+    input logic    [           4:0] i_unit_count     [PARTITIONS],
+    input region_t                  i_unit_below     [PARTITIONS][REGIONS],
 
-  // Conflict engine
-  input  logic [3:0]               i_conf_state,
-  input  logic                     i_conf_done,
-  input  logic [1:0]               i_conf_result,
-  input  logic                     i_conf_relocating,
-  input  logic [SKEWS*WAYS-1:0]    i_conf_mask,
-  input  fptr_t [SKEWS*WAYS-1:0]   i_conf_cand_fptr,
-  input  logic [2:0]               i_conf_rank      [SKEWS*WAYS],
-  input  logic [2:0]               i_conf_count,
-  input  logic [2:0]               i_conf_pick,
-  input  fptr_t                    i_conf_fptr,
+    // Conflict engine
+    input logic  [           3:0] i_conf_state,
+    input logic                   i_conf_done,
+    input logic  [           1:0] i_conf_result,
+    input logic                   i_conf_relocating,
+    input logic  [SKEWS*WAYS-1:0] i_conf_mask,
+    input fptr_t [SKEWS*WAYS-1:0] i_conf_cand_fptr,
+    input logic  [           2:0] i_conf_rank      [SKEWS*WAYS],
+    input logic  [           2:0] i_conf_count,
+    input logic  [           2:0] i_conf_pick,
+    input fptr_t                  i_conf_fptr,
 
-  // Relocation move and tag store
-  input  logic                     i_move_take,
-  input  rptr_t                    i_move_to,
-  input  tag_t                     i_tag            [SKEWS][SETS][WAYS],
+    // Relocation move and tag store
+    input logic  i_move_take,
+    input rptr_t i_move_to,
+    input tag_t  i_tag      [SKEWS][SETS][WAYS],
 
-  // Register script and RAM clear
-  input  logic [2:0]               i_script_step,
-  input  logic                     i_script_access,
-  input  bitmap_t                  i_script_regions,
-  input  logic                     i_pready,
-  input  logic                     i_pslverr,
-  input  logic                     i_cnt_wait,
-  input  set_t                     i_clear_set,
-  input  logic                     i_clear_done
+    // Register script and RAM clear
+    input logic    [2:0] i_script_step,
+    input logic          i_script_access,
+    input bitmap_t       i_script_regions,
+    input logic          i_pready,
+    input logic          i_pslverr,
+    input logic          i_cnt_wait,
+    input set_t          i_clear_set,
+    input logic          i_clear_done
 );
 
   localparam int unsigned GEN_DEPTH = 4;
-  localparam int unsigned COUNT_W   = $clog2(REGIONS + 1);
-  localparam int unsigned CANDS     = SKEWS * WAYS;
-  localparam int unsigned RANK_W    = $clog2(CANDS + 1);
+  localparam int unsigned COUNT_W = $clog2(REGIONS + 1);
+  localparam int unsigned CANDS = SKEWS * WAYS;
+  localparam int unsigned RANK_W = $clog2(CANDS + 1);
 
   // Conflict engine states and results
-  localparam logic [3:0] CONF_IDLE   = 4'd0;
-  localparam logic [3:0] CONF_DRAIN  = 4'd1;
-  localparam logic [3:0] CONF_COUNT  = 4'd5;
-  localparam logic [3:0] CONF_PICK   = 4'd6;
+  localparam logic [3:0] CONF_IDLE = 4'd0;
+  localparam logic [3:0] CONF_DRAIN = 4'd1;
+  localparam logic [3:0] CONF_COUNT = 4'd5;
+  localparam logic [3:0] CONF_PICK = 4'd6;
   localparam logic [3:0] CONF_SELECT = 4'd7;
-  localparam logic [3:0] CONF_TAG    = 4'd8;
+  localparam logic [3:0] CONF_TAG = 4'd8;
   localparam logic [1:0] CONF_CHOICE = 2'd1;
-  localparam logic [1:0] CONF_RELOC  = 2'd2;
+  localparam logic [1:0] CONF_RELOC = 2'd2;
 
   function automatic logic in_bitmap(input bitmap_t bitmap, input fptr_t fptr);
     return bitmap[fptr[FPTR_W-1-:REGION_W]];
@@ -103,6 +103,7 @@ module dbl_formal_part
   logic    draw_checked;
   logic    draw_ok;
   logic    move_way_ok;
+  way_t    move_way;
   tag_t    move_tag;
 
   assign own_bitmap      = i_part_bitmap[i_d_part];
@@ -111,7 +112,8 @@ module dbl_formal_part
   assign draw_checked    = i_draw_try && !i_d_empty;
   assign draw_ok         = in_bitmap(own_bitmap, i_d_cand_fptr);
   assign move_way_ok     = 32'(i_move_to.way) < WAYS;
-  assign move_tag        = i_tag[i_move_to.skew][i_move_to.set][move_way_ok ? i_move_to.way : '0];
+  assign move_way        = move_way_ok ? i_move_to.way : '0;
+  assign move_tag        = i_tag[i_move_to.skew][i_move_to.set][move_way];
 
   if (CHECKS) begin : g_checks
     a_draw_region :
@@ -171,7 +173,13 @@ module dbl_formal_part
     logic conf_mask_ok;
     logic conf_rank_ok;
     logic conf_choice_ok;
+    logic conf_held;
+    logic cand_in;
+    logic head_in;
+    logic next_in;
     part_t port_part;
+    bitmap_t port_bits;
+    bitmap_t cand_bits;
 
     // Draw unit, restated because SYNTHESIS removes its own checks
     assign fill_ok = 32'(i_gen_fill) <= GEN_DEPTH;
@@ -200,14 +208,16 @@ module dbl_formal_part
 
     // Draw port and the decision's candidate
     assign port_part = (i_d_refill || !i_c_valid) ? i_d_part : i_c_part;
-    assign port_ok   = !(i_d_valid || i_c_valid) || (i_draw_part == port_part);
+    assign port_ok = !(i_d_valid || i_c_valid) || (i_draw_part == port_part);
+    assign port_bits = i_part_bitmap[i_draw_part];
+    assign cand_bits = i_unit_bitmap[i_d_part];
+    assign cand_in = in_bitmap(cand_bits, i_d_cand_fptr);
+    assign head_in = in_bitmap(port_bits, i_draw_fptr);
+    assign next_in = in_bitmap(port_bits, i_draw_next_fptr);
     assign cand_ok   = !(i_d_valid && i_d_cand_valid) ||
-        (i_d_known && (i_d_empty == (i_unit_bitmap[i_d_part] == '0)) &&
-         (i_d_empty || in_bitmap(i_unit_bitmap[i_d_part], i_d_cand_fptr)));
-    assign head_ok   = !(i_draw_valid && (i_part_bitmap[i_draw_part] != '0)) ||
-        in_bitmap(i_part_bitmap[i_draw_part], i_draw_fptr);
-    assign next_ok   = !(i_draw_next_valid && (i_part_bitmap[i_draw_part] != '0)) ||
-        in_bitmap(i_part_bitmap[i_draw_part], i_draw_next_fptr);
+        (i_d_known && (i_d_empty == (cand_bits == '0)) && (i_d_empty || cand_in));
+    assign head_ok = !(i_draw_valid && (port_bits != '0)) || head_in;
+    assign next_ok = !(i_draw_next_valid && (port_bits != '0)) || next_in;
 
     // Conflict engine
     // The engine serves the decision it started for, and a choice mask, its
@@ -243,8 +253,8 @@ module dbl_formal_part
       if (i_conf_state == CONF_SELECT) conf_rank_ok &= i_conf_pick < i_conf_count;
     end
 
-    assign conf_choice_ok = !(i_conf_done && (i_conf_result == CONF_CHOICE)) ||
-        in_bitmap(own_bitmap, i_conf_fptr);
+    assign conf_held      = i_conf_done && (i_conf_result == CONF_CHOICE);
+    assign conf_choice_ok = !conf_held || in_bitmap(own_bitmap, i_conf_fptr);
 
     a_inv_gen_fill :
     assert property (@(posedge i_clk) !i_started || fill_ok);
