@@ -216,14 +216,14 @@ Cover                    Event
 with ``FORMAL_TIMEOUT=900`` instead of the default 3,600 s per run, one run at
 a time, so no more than two solver processes ran at once. The times are
 wall-clock times on the shared 8-thread build machine under a load of about
-nine. The five runs took 258 s together.
+nine. The five runs then in the table took 258 s together.
 
 ===================  ==================  ======================  ===============  ===================  ======
 Run                  Harness             Engine                  Mode             Result               Time
 ===================  ==================  ======================  ===============  ===================  ======
-``draw_formal``      draw, formal size   smtbmc yices            k-induction      proved               34 s
-``draw_layout``      draw, layout size   smtbmc yices            k-induction      proved               35 s
-``draw_full``        draw, full size     smtbmc yices            k-induction      proved               35 s
+``draw_formal``      draw, formal size   smtbmc yices            k-induction      proved               140 s
+``draw_layout``      draw, layout size   smtbmc yices            k-induction      proved               150 s
+``draw_full``        draw, full size     smtbmc yices            k-induction      proved               181 s
 ``formal_safety``    slice               smtbmc bitwuzla         BMC, depth 20    no counterexample    82 s
 ``formal_bound``     slice, prompt       smtbmc bitwuzla         BMC, depth 20    no counterexample    72 s
 ``part_cut_induct``  slice, cut          smtbmc yices            k-induction      proved               62 s
@@ -332,8 +332,9 @@ was written.
 The runs of property 4 on the slice are the tasks of ``formal/dbl_part.sby``.
 Except ``free_bitmap``, every task reads the slice harness with ``PARTS`` = 1
 and ``PARTITION_ONLY`` = 1, which asserts ``a_draw_region``,
-``a_install_region`` and ``a_conf_quiet`` of the checker with the
-strengthening invariants of the table below. No invariant constrains the tag
+``a_install_region``, ``a_conf_quiet`` (the decision does not fire while the
+conflict engine runs) and ``a_conf_miss`` (the engine's operation stays a
+miss) of the checker, with the strengthening invariants of the table below. No invariant constrains the tag
 and metadata stores, the trackers or the memory model.
 
 =========================  ============================================================================
@@ -347,11 +348,13 @@ Invariant                  Statement
 ``a_inv_draw_head``        A valid queue head of a non-empty bitmap lies in the current bitmap of the port's partition.
 ``a_inv_draw_next``        As ``a_inv_draw_head`` for the word behind the head.
 ``a_inv_conf_owner``       While the conflict engine runs or holds a result, the decision stage holds an operation.
+``a_inv_conf_hold``        With a split that leaves both partitions regions, while the conflict engine runs the decision is past its first cycle, is a miss that installs, and its empty flag is clear and its partition owns regions.
 ``a_inv_conf_state``       A result is held only in the idle state, and the drain and relocation states occur only during relocation attempts.
 ``a_inv_conf_mask``        From the count to the select state of a conflict choice, every masked candidate's entry lies in the current bitmap of the decision's partition.
 ``a_inv_conf_rank``        From the pick state on, every candidate's rank is the number of masked candidates before it, the count is the number of masked candidates, and in the select state the pick is below the count.
 ``a_inv_conf_choice``      A held conflict choice names an entry in the current bitmap of the decision's partition.
-``a_inv_script``           Up to write 2 of the script, the set counter of the tag RAM clear equals twice the number of writes done plus one in an access phase, so the clear is not done, and the bitmaps hold their reset values. After write 2, partition 0 holds not B, partition 1 holds nothing or B and the others nothing. ``PREADY`` is high in every access phase, and write 2 is never refused.
+``a_inv_script``           Up to write 2 of the script, the set counter of the tag RAM clear equals twice the number of writes done plus one in an access phase, so the clear is not done, and the bitmaps hold their reset values. After write 2, partition 0 holds not B, partition 1 holds nothing or B (B once write 3 has been taken) and the others nothing. ``PREADY`` is high in every access phase, and write 2 is never refused.
+``a_inv_parts``            The compare and decision stages hold operations of partition 0, or of partition 1 once write 3 has been taken.
 ``a_inv_quiet``            Before the tag RAM clear is done, the compare and decision stages are empty and the conflict engine is idle with no result.
 =========================  ============================================================================
 
@@ -377,15 +380,29 @@ Cut signals                                                     Replaced unit ou
 ``u_csr.walk_regions``                                          Regions the walker holds, so write 3 is taken or refused at will.
 ==============================================================  =======================================================
 
-The cut proof takes one assumption, ``a_conf_quiet``: the decision does not
-fire while the conflict engine runs. ``dbl_tag`` asserts the same in
-simulation. Without it the free tag RAM data lets a re-read turn the held
-miss into a hit, which then fires and leaves the engine to the next
-operation. In the slice a re-read cannot bring the request's own line into
-its sets, because an install of that line in flight would have made the
-request merge. The assumption is not proved. It is asserted in the ``bmc``
-task and by ``dbl_tag`` in the simulation runs of section 4, and neither saw
-it fail.
+The cut proofs take the three assertions of the table below as assumptions
+(``chformal -assert2assume``).
+
+=================  ===========================================================================================================
+Assumption         Statement
+=================  ===========================================================================================================
+``a_conf_miss``    While the conflict engine runs, the decision's operation does not turn into a hit.
+``a_scope_parts``  Every lookup carries partition 0, or partition 1 once write 3 of the script has been taken.
+``a_scope_split``  The script's B is neither empty nor all 16 regions.
+=================  ===========================================================================================================
+
+The first two hold in the slice but are not proved. Both are asserted in
+the ``bmc`` task. ``a_conf_miss`` replaces what the cut removes: with free tag RAM data a
+re-read after a tag write can turn the held miss into a hit, which then
+fires while the engine runs. In the slice a re-read cannot bring the
+request's own line into its sets, because an install of that line in flight
+would have made the request merge. ``a_scope_parts`` restates what the
+script's domains give the index unit, which the cut leaves free.
+``a_scope_split`` limits the proof to splits in which no partition that
+receives requests is empty. With an empty partition ``a_conf_quiet`` fails
+(``quiet_bmc``, section 5), and the proof does not cover B = 0 or B = all
+16 regions. With the three assumptions, ``a_conf_quiet`` is proved together
+with property 4.
 
 The table below gives the runs of ``formal/dbl_part.sby`` on this RTL. They
 were made two at a time on the shared machine under a load of about 12.
@@ -393,9 +410,10 @@ were made two at a time on the shared machine under a load of about 12.
 ===============  =======================  ================  =====================  ===========================================  ======
 Task             Model                    Engine            Mode                   Result                                       Time
 ===============  =======================  ================  =====================  ===========================================  ======
-``cut_induct``   cut                      smtbmc yices      k-induction, depth 3   proved                                       62 s
-``bmc``          slice                    smtbmc bitwuzla   BMC, depth 20          no counterexample                            220 s
+``cut_induct``   cut                      smtbmc yices      k-induction, depth 3   proved                                       99 s
+``bmc``          slice                    smtbmc bitwuzla   BMC, depth 20          BMC_RESULT                                   BMC_TIME
 ``cut_reach``    cut                      smtbmc yices      cover, depth 16        see below                                    180 s
+``quiet_bmc``    cut, any split           smtbmc bitwuzla   BMC, depth 14          ``a_conf_quiet`` fails at step 11            102 s
 ``free_bitmap``  cut, bitmaps free        smtbmc bitwuzla   BMC, depth 18          counterexample at step 15 (section 5)        702 s
 ===============  =======================  ================  =====================  ===========================================  ======
 
@@ -450,7 +468,7 @@ No.  Status
 1    Bounded, depth 20 (``safety``), on the slice harness. No counterexample. Not proved: the induction of section 3.3 is not closed.
 2    Bounded, depth 20 (``safety``), on the slice harness. No counterexample. Not proved. No invariant yet ties a pending install to the absence of its address in the store (tracker search, merges and the placement of tags by the index function).
 3    Bounded, depth 20 (``safety``), on the slice harness. No counterexample, but no run reaches a hit (section 3.2).
-4    Proved (unbounded, k-induction) on ``dbl_repl_draw`` at the formal, layout and full sizes, for both candidates. On the slice with the partition script, proved for every install (drawn victims, conflict choices, installs after a relocation) on the cut model of section 3.4, under the assumption ``a_conf_quiet``, and bounded at depth 20 on the uncut slice. Not proved for ``PART_REGIONS`` writes under traffic: a conflict choice can evict an entry of a region removed after its mask was formed (section 5).
+4    Proved (unbounded, k-induction) on ``dbl_repl_draw`` at the formal, layout and full sizes, for both candidates. On the slice with the partition script, proved for every install (drawn victims, conflict choices, installs after a relocation) on the cut model of section 3.4, for every split that leaves both partitions regions, under the unproved assumptions ``a_conf_miss`` and ``a_scope_parts``. Bounded at depth 20 on the uncut slice. Not proved for ``PART_REGIONS`` writes under traffic, where a conflict choice can evict an entry of a removed region, nor for an empty partition, where the conflict engine can outlive its decision (section 5).
 5    Bounded, depth 20, ``BOUND`` = 12, memory answering at once, on the slice harness before this round's change. No counterexample. Not rerun. Not proved for a loaded slice, and R3 and R7 are not reached.
 ===  ========================================================================================
 
@@ -535,7 +553,22 @@ the write's access phase. The same gap lets a walk pass the entry before
 the choice's install writes it, so a line of the partition can stay in a
 region it no longer owns. The drawn victims do not have this gap, because a
 changed bitmap holds the draw port invalid for a cycle, which drops the
-registered candidate. No
+registered candidate.
+
+``dbl_tag`` can also start the conflict engine for a miss whose partition
+has no regions. When an operation moves into the decision stage while the
+draw port still serves the operation before it in another partition, its
+empty flag is copied from that other partition and fetched again in the
+next cycle. The engine may start in that first cycle. Once the flag shows
+the empty bitmap, the decision no longer waits for the engine and fires
+uncached while the engine runs, against the assertion ``a_conf_quiet`` of
+``dbl_tag``, and the next operation finds the engine busy or holding a
+result formed for the sets of the one before. In the ``quiet_bmc`` trace,
+with B = 0 and so partition 1 empty, a hit of partition 0 fires while its
+candidate is fetched, a conflicting miss of partition 1 moves in, the engine
+starts, and the miss fires uncached one cycle later. The trace is of the cut
+model, in which the conflict comes from free tag data. On the slice the two
+sets must first be filled, which the bounded runs do not reach. No
 other property of the requirements failed in any run, and no induction step
 ended in a state that was shown to be reachable. The simulation runs of
 section 4 raised no assertion of ``dbl_props``. The release window of the

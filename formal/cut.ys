@@ -5,4 +5,3 @@ cutpoint w:u_dut.repl_quiet w:u_dut.move_ready w:u_dut.move_done
 cutpoint w:u_dut.rcmd_ready w:u_dut.dec_dcmd_ready w:u_dut.maint w:u_dut.maint_retire
 cutpoint w:u_dut.usable_ways w:u_dut.tie_skew1 w:u_dut.reloc_attempts
 cutpoint w:u_dut.u_tag.rd_tag w:u_dut.u_repl.u_draw.gen_out w:u_dut.u_csr.walk_regions
-chformal -assert2assume c:u_part.g_checks.a_conf_quiet

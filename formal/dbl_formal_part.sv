@@ -21,6 +21,11 @@ module dbl_formal_part
     input logic  i_choice,
     input fptr_t i_install_fptr,
     input logic  i_draw_try,
+    input logic  i_miss_fill,
+    input logic  i_d_first,
+    input logic  i_d_hit,
+    input logic  i_idx_valid,
+    input part_t i_idx_part,
     input logic  i_d_valid,
     input part_t i_d_part,
     input logic  i_d_refill,
@@ -130,10 +135,27 @@ module dbl_formal_part
           (move_way_ok && !move_tag.valid));
     end
 
-    // The decision never fires while the conflict engine runs. The RTL asserts
-    // this in simulation, and the cut proofs take it as an assumption.
+    // While the conflict engine runs, the decision neither fires nor turns
+    // into a hit. The cut proofs take the first as an assumption.
     a_conf_quiet :
     assert property (@(posedge i_clk) !(i_started && (i_conf_state != CONF_IDLE)) || !i_fire);
+
+    a_conf_miss :
+    assert property (@(posedge i_clk) !(i_started && (i_conf_state != CONF_IDLE)) || !i_d_hit);
+
+    // Scope of the cut proofs
+    // Lookups carry the partitions of the script's domains, partition 1 only
+    // after its regions were written. The split leaves regions to both
+    // partitions, so that no lookup meets an empty bitmap.
+    if (SCRIPT) begin : g_scope
+      a_scope_parts :
+      assert property (@(posedge i_clk) !(i_started && i_idx_valid) ||
+          (i_idx_part == part_t'(0)) || ((i_idx_part == part_t'(1)) && (i_script_step >= 3'd3)));
+
+      a_scope_split :
+      assert property (@(posedge i_clk) !i_started ||
+          ((i_script_regions != '0) && (i_script_regions != '1)));
+    end
 
     // Reach
     c_install_drawn :
@@ -169,6 +191,8 @@ module dbl_formal_part
     logic head_ok;
     logic next_ok;
     logic conf_owner_ok;
+    logic conf_hold_ok;
+    logic split_owned;
     logic conf_state_ok;
     logic conf_mask_ok;
     logic conf_rank_ok;
@@ -223,6 +247,11 @@ module dbl_formal_part
     // The engine serves the decision it started for, and a choice mask, its
     // ranks and the pick stay inside the decision's current bitmap.
     assign conf_owner_ok = !((i_conf_state != CONF_IDLE) || i_conf_done) || i_d_valid;
+
+    // The running engine's miss still draws, and its partition owns regions
+    assign split_owned = !SCRIPT || ((i_script_regions != '0) && (i_script_regions != '1));
+    assign conf_hold_ok = (i_conf_state == CONF_IDLE) || !split_owned ||
+        (i_miss_fill && !i_d_empty && !i_d_first && (own_bitmap != '0));
 
     // A result waits in the idle state, and the drain and relocation states
     // belong to a relocation.
@@ -280,6 +309,9 @@ module dbl_formal_part
     a_inv_conf_owner :
     assert property (@(posedge i_clk) !i_started || conf_owner_ok);
 
+    a_inv_conf_hold :
+    assert property (@(posedge i_clk) !i_started || conf_hold_ok);
+
     a_inv_conf_state :
     assert property (@(posedge i_clk) !i_started || conf_state_ok);
 
@@ -298,6 +330,7 @@ module dbl_formal_part
     if (SCRIPT) begin : g_script
       logic script_ok;
       logic quiet_ok;
+      logic parts_ok;
 
       always_comb begin
         script_ok = !i_cnt_wait && (!i_script_access || i_pready);
@@ -310,11 +343,21 @@ module dbl_formal_part
           script_ok &= i_part_bitmap[0] == ~i_script_regions;
           script_ok &= (i_part_bitmap[1] == '0) || (i_part_bitmap[1] == i_script_regions);
           for (int p = 2; p < PARTITIONS; p++) script_ok &= i_part_bitmap[p] == '0;
+          if (i_script_step >= 3'd3) script_ok &= i_part_bitmap[1] == i_script_regions;
         end
       end
 
       assign quiet_ok = i_clear_done ||
           (!i_c_valid && !i_d_valid && (i_conf_state == CONF_IDLE) && !i_conf_done);
+
+      // Held operations belong to the script's partitions
+      assign parts_ok = (!i_c_valid || (i_c_part == part_t'(0)) ||
+          ((i_c_part == part_t'(1)) && (i_script_step >= 3'd3))) &&
+          (!i_d_valid || (i_d_part == part_t'(0)) ||
+          ((i_d_part == part_t'(1)) && (i_script_step >= 3'd3)));
+
+      a_inv_parts :
+      assert property (@(posedge i_clk) !i_started || parts_ok);
 
       a_inv_script :
       assert property (@(posedge i_clk) !i_started || script_ok);

@@ -5,6 +5,7 @@
 
 [tasks]
 bmc
+quiet_bmc
 cut_induct
 free_bitmap
 cut_reach
@@ -13,6 +14,8 @@ reach
 [options]
 bmc: mode bmc
 bmc: depth 20
+quiet_bmc: mode bmc
+quiet_bmc: depth 14
 cut_induct: mode prove
 cut_induct: depth 3
 free_bitmap: mode bmc
@@ -26,6 +29,7 @@ timeout 1800
 
 [engines]
 bmc: smtbmc bitwuzla
+quiet_bmc: smtbmc bitwuzla
 cut_induct: smtbmc yices
 free_bitmap: smtbmc bitwuzla
 cut_reach: smtbmc yices
@@ -36,12 +40,21 @@ reach: smtbmc bitwuzla
 free_bitmap: read_slang -f files.f --top dbl_formal_top -G PARTS=0 -G PARTITION_ONLY=1
 # Units that cannot name the evicted entry are cut at the tag stage's ports
 cut_induct: script cut.ys
+quiet_bmc: script cut.ys
 free_bitmap: script cut.ys
 cut_reach: script cut.ys
 cut_reach: chformal -cover -remove c:* c:u_part.* %d
 reach: chformal -cover -remove c:* c:u_part.* %d
 free_bitmap: cutpoint w:u_dut.part_bitmap
 free_bitmap: chformal -remove c:u_part.g_invariants.*
+cut_induct: chformal -assert2assume c:u_part.g_checks.a_conf_miss c:u_part.g_checks.g_scope.*
+cut_reach: chformal -assert2assume c:u_part.g_checks.a_conf_miss c:u_part.g_checks.g_scope.*
+free_bitmap: chformal -assert2assume c:u_part.g_checks.a_conf_quiet
+free_bitmap: chformal -remove c:u_part.g_checks.a_conf_miss
+quiet_bmc: chformal -assert2assume c:u_part.g_checks.a_conf_miss c:u_part.g_checks.g_scope.a_scope_parts
+quiet_bmc: chformal -remove c:u_part.g_invariants.* c:u_part.g_checks.a_install_region c:u_part.g_checks.a_draw_region c:u_part.g_checks.g_scope.a_scope_split
+bmc: chformal -remove c:u_part.g_checks.g_scope.a_scope_split
+reach: chformal -remove c:u_part.g_checks.g_scope.a_scope_split
 prep -top dbl_formal_top
 memory_map t:$mem_v2 r:WIDTH<200 %i
 
