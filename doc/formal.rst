@@ -226,7 +226,7 @@ Run                  Harness             Engine                  Mode           
 ``draw_full``        draw, full size     smtbmc yices            k-induction      proved               181 s
 ``formal_safety``    slice               smtbmc bitwuzla         BMC, depth 20    no counterexample    82 s
 ``formal_bound``     slice, prompt       smtbmc bitwuzla         BMC, depth 20    no counterexample    72 s
-``part_cut_induct``  slice, cut          smtbmc yices            k-induction      proved               62 s
+``part_cut_induct``  slice, cut          smtbmc yices            k-induction      proved               95 s
 ===================  ==================  ======================  ===============  ===================  ======
 
 The three draw rows and ``part_cut_induct`` were measured again on this RTL,
@@ -406,32 +406,37 @@ with property 4.
 
 The table below gives the runs of ``formal/dbl_part.sby`` on this RTL. They
 were made two at a time on the shared machine under a load of about 12.
+``make formal`` took 95 s for ``cut_induct`` alone.
 
 ===============  =======================  ================  =====================  ===========================================  ======
 Task             Model                    Engine            Mode                   Result                                       Time
 ===============  =======================  ================  =====================  ===========================================  ======
 ``cut_induct``   cut                      smtbmc yices      k-induction, depth 3   proved                                       99 s
-``bmc``          slice                    smtbmc bitwuzla   BMC, depth 20          BMC_RESULT                                   BMC_TIME
-``cut_reach``    cut                      smtbmc yices      cover, depth 16        see below                                    180 s
+``bmc``          slice                    smtbmc bitwuzla   BMC, depth 20          no counterexample                            223 s
+``cut_reach``    cut                      smtbmc yices      cover, depth 16        see below                                    73 s
 ``quiet_bmc``    cut, any split           smtbmc bitwuzla   BMC, depth 14          ``a_conf_quiet`` fails at step 11            102 s
 ``free_bitmap``  cut, bitmaps free        smtbmc bitwuzla   BMC, depth 18          counterexample at step 15 (section 5)        702 s
 ===============  =======================  ================  =====================  ===========================================  ======
 
-In the cut model ``c_part1_regions`` is reached at step 8, ``c_install_drawn``
-and ``c_part1_install`` at step 10 and ``c_install_choice`` at step 15, so
-drawn installs of both partitions and conflict choices are all within the
-proof. ``c_move`` was not reached within 16 steps. On the uncut slice the
+In the cut model, under the same assumptions as ``cut_induct``,
+``c_part1_regions`` is reached at step 8, ``c_install_drawn`` and
+``c_part1_install`` at step 10 and ``c_install_choice`` at step 15, so the
+assumptions leave drawn installs of both partitions and conflict choices in
+the proof. ``c_move`` and ``c_install_relocated`` were not reached within 16
+steps. On the uncut slice the
 ``reach`` task (cover, depth 24) reached ``c_install_drawn`` at step 13 and
 ``c_part1_regions`` at step 16, after the walk of B, so the depth-20 ``bmc``
-run covers drawn installs of partition 0 but no conflict choice. REACH_MORE
+run covers drawn installs of partition 0 but no conflict choice. The run
+was stopped while it wrote the trace of step 16, so ``c_part1_install``
+has no depth on the slice.
 
 ``free_bitmap`` replaces the register file's bitmaps by free inputs, so any
 sequence of ``PART_REGIONS`` writes is allowed, and leaves out the
 invariants, which assume that regions leave a partition only before
-traffic. It checks assertions from step 12 on (``skip``). It found the
+traffic. It takes ``a_conf_quiet`` as an assumption, so its failure does not
+come from the case of ``quiet_bmc``. It checks assertions from step 12 on (``skip``). It found the
 counterexample in 110 s and took the rest of its time to write the trace.
-Its failure is the
-finding of section 5, and ``cut_induct`` therefore holds only for the
+Its failure is the finding of section 5, and ``cut_induct`` therefore holds only for the
 register script, in which regions leave a partition before the first
 lookup.
 
@@ -564,9 +569,10 @@ the empty bitmap, the decision no longer waits for the engine and fires
 uncached while the engine runs, against the assertion ``a_conf_quiet`` of
 ``dbl_tag``, and the next operation finds the engine busy or holding a
 result formed for the sets of the one before. In the ``quiet_bmc`` trace,
-with B = 0 and so partition 1 empty, a hit of partition 0 fires while its
-candidate is fetched, a conflicting miss of partition 1 moves in, the engine
-starts, and the miss fires uncached one cycle later. The trace is of the cut
+with B = 0 and so partition 1 empty, an operation of partition 0 that takes
+no victim fires while its candidate is still fetched, a conflicting miss of
+partition 1 moves in, the engine starts in its first cycle, and the miss
+fires uncached one cycle later. The trace is of the cut
 model, in which the conflict comes from free tag data. On the slice the two
 sets must first be filled, which the bounded runs do not reach. No
 other property of the requirements failed in any run, and no induction step

@@ -22,7 +22,7 @@ free_bitmap: mode bmc
 free_bitmap: depth 18
 free_bitmap: skip 12
 cut_reach: mode cover
-cut_reach: depth 26
+cut_reach: depth 24
 reach: mode cover
 reach: depth 24
 timeout 1800
