@@ -131,7 +131,7 @@ Parameter           Default  Effect
 ``PARTS``           0        Register script with two partitions.
 ``INDUCT``          0        Adds the induction invariants of section 3.3.
 ``BIJECTION_ONLY``  0        Asserts property 1 only (with the invariants).
-``PARTITION_ONLY``  0        Asserts property 4 only, with the invariants of section 3.4.
+``PARTITION_ONLY``  0        Asserts property 4 and the conflict engine checks only, with the invariants of section 3.4.
 ==================  =======  ====================================================================
 
 With ``PARTS`` set the script writes the registers of the table below, one
@@ -413,7 +413,7 @@ Task             Model                    Engine            Mode                
 ===============  =======================  ================  =====================  ===========================================  ======
 ``cut_induct``   cut                      smtbmc yices      k-induction, depth 3   proved                                       99 s
 ``bmc``          slice                    smtbmc bitwuzla   BMC, depth 20          no counterexample                            223 s
-``cut_reach``    cut                      smtbmc yices      cover, depth 16        see below                                    73 s
+``cut_reach``    cut                      smtbmc yices      cover, depth 24        see below                                    249 s
 ``quiet_bmc``    cut, any split           smtbmc bitwuzla   BMC, depth 14          ``a_conf_quiet`` fails at step 11            102 s
 ``free_bitmap``  cut, bitmaps free        smtbmc bitwuzla   BMC, depth 18          counterexample at step 15 (section 5)        702 s
 ===============  =======================  ================  =====================  ===========================================  ======
@@ -422,8 +422,8 @@ In the cut model, under the same assumptions as ``cut_induct``,
 ``c_part1_regions`` is reached at step 8, ``c_install_drawn`` and
 ``c_part1_install`` at step 10 and ``c_install_choice`` at step 15, so the
 assumptions leave drawn installs of both partitions and conflict choices in
-the proof. ``c_move`` and ``c_install_relocated`` were not reached within 16
-steps. On the uncut slice the
+the proof. ``c_move`` is reached at step 22, and ``c_install_relocated`` was
+not reached within 24 steps, so no install after a relocation was seen. On the uncut slice the
 ``reach`` task (cover, depth 24) reached ``c_install_drawn`` at step 13 and
 ``c_part1_regions`` at step 16, after the walk of B, so the depth-20 ``bmc``
 run covers drawn installs of partition 0 but no conflict choice. The run
@@ -503,6 +503,7 @@ Assertion               Geometry       Check
 ``a_draw_region``       all            As property 4 for the registered candidate, whenever a victim draw is taken (``draw_try``).
 ``a_install_region``    all            As ``a_install_region`` of the slice harness, on the evicted entry (``dec_fptr``) of every install that fires, conflict choices included.
 ``a_move_free``         all            When the install engine takes a relocation move, the target way of the tag copy holds no valid tag.
+``a_conf_miss``         all            While the conflict engine runs, the decision's operation is not a hit (assumption of section 3.4).
 ``a_answer_id``         all            While a request of an ID is open, a response of that ID ends within ``RESPONSE_BOUND`` (4096) cycles in which the response channel could move.
 ``a_answer_gap``        all            While a request is open, a response ends within ``RESPONSE_BOUND`` (4096) cycles in which the response channel could move.
 ======================  =============  ==========================================================================
@@ -541,7 +542,11 @@ that failed, ``conflict_locked`` seed 2 and ``r11_reloc_isolation``, fail in
 their own checks and are listed in ``dv/tests/known_issues.list``. No
 assertion of ``dbl_props`` or of the RTL fired in any of the 21 runs, and the
 relocation tests take moves, so ``a_move_free`` and the RTL's ``a_conf_quiet``
-held over them.
+held over them. ``a_conf_miss`` was added after these runs, and the
+formal-size entries of ``conflict_eviction`` (two seeds), ``conflict_locked``
+(seed 1), ``relocation_serial`` (seeds 1, 3 and 4), ``stash_partition`` and
+``region_reassign`` were run again with it. All eight passed without an
+assertion.
 
 5. Findings
 ===========

@@ -47,9 +47,11 @@ module dbl_props
   input  fptr_t                           i_install_fptr,
   input  bitmap_t [PARTITIONS-1:0]        i_part_bitmap,
 
-  // Relocation move
+  // Relocation move and conflict engine
   input  logic                            i_move_take,
   input  rptr_t                           i_move_to,
+  input  logic                            i_conf_busy,
+  input  logic                            i_dec_hit,
 
   // Upstream channels
   input  logic                            i_req_valid,
@@ -321,6 +323,10 @@ module dbl_props
       move_way_ok && !move_tag.valid)
   else $error("dbl_props: relocation move onto a valid tag");
 
+  a_conf_miss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_conf_busy |-> !i_dec_hit)
+  else $error("dbl_props: conflict decision turned into a hit while the engine ran");
+
   a_answer_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) id_age_ok)
   else $error("dbl_props: an open request ID had no answer for %0d cycles", RESPONSE_BOUND);
@@ -361,6 +367,8 @@ bind dbl_top dbl_props u_props (
   .i_part_bitmap     (part_bitmap),
   .i_move_take       (move_valid && move_ready),
   .i_move_to         (move_to),
+  .i_conf_busy       (u_tag.conf_busy),
+  .i_dec_hit         (u_tag.d_hit_r),
   .i_req_valid       (i_req_valid),
   .i_req_ready       (o_req_ready),
   .i_req_last        (i_req_last),
