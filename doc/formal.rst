@@ -406,7 +406,11 @@ with property 4.
 
 The table below gives the runs of ``formal/dbl_part.sby`` on this RTL. They
 were made two at a time on the shared machine under a load of about 12.
-``make formal`` took 95 s for ``cut_induct`` alone.
+``make formal`` took 95 s for ``cut_induct`` alone. The ``safety`` task of
+``dbl_formal.sby``, which asserts the checker's ``a_draw_region``,
+``a_install_region``, ``a_move_free``, ``a_conf_quiet`` and ``a_conf_miss``
+in the reset configuration, passed at depth 20 in 151 s with the checker in
+place.
 
 ===============  =======================  ================  =====================  ===========================================  ======
 Task             Model                    Engine            Mode                   Result                                       Time
