@@ -1,3 +1,8 @@
+# =============================================================================
+# cut.ys
+# Cut points of the partition proofs
+# =============================================================================
+
 cutpoint w:u_dut.idx_valid w:u_dut.idx_req w:u_dut.idx_set
 cutpoint w:u_dut.reloc_idx_ready w:u_dut.reloc_set_valid w:u_dut.reloc_set
 cutpoint w:u_dut.lock_valid w:u_dut.lock_fptr w:u_dut.search w:u_dut.alloc_ok w:u_dut.alloc_trk
