@@ -443,8 +443,10 @@ module dbl_tag
   // The engine runs while the decision holds at a conflict. A relocation
   // first lets every older tag write finish, so its reads see the tags as a
   // serial order would.
+  // The start waits for the decision's own draw, because until then the empty
+  // flag may be the one of the partition the port served before.
   assign conf_start = d_valid_r && !d_stale_r && sel_miss_fill && !d_empty_r && d_conflict_r &&
-      !conf_busy && !conf_done;
+      d_known_r && !conf_busy && !conf_done;
   assign conf_clear = fire && conf_done;
   assign conf_drained = (pend_valid_r == '0) && !rcmd_valid_r && i_repl_quiet;
 
@@ -737,7 +739,9 @@ module dbl_tag
   assign sel_miss_fill = !sel_early && !hit && !op_ci;
 
   // Draw for a miss that can install, after a relocation into the way left
-  assign conf_wait = sel_miss_fill && !d_empty_r && !conf_done && (conf_busy || d_conflict_r);
+  // A running engine holds the decision even when its partition has lost
+  // every region meanwhile.
+  assign conf_wait = sel_miss_fill && !conf_done && (conf_busy || (d_conflict_r && !d_empty_r));
   assign choice = sel_miss_fill && conf_choice;
   assign fill_draw = sel_miss_fill && !d_empty_r &&
       (conf_reloc || (!conf_busy && !conf_done && !d_conflict_r));
@@ -963,6 +967,13 @@ module dbl_tag
 
   a_conf_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) conf_busy |-> !fire && !draw_try);
+
+  a_conf_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) conf_start |-> d_known_r);
+
+  a_choice_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire && choice |->
+      i_part_bitmap[d_req_r.part][conf_fptr[FPTR_W-1-:REGION_W]]);
 
   a_alloc_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) d_valid_r && !d_stale_r && need_alloc |->

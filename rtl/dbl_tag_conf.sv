@@ -120,6 +120,8 @@ module dbl_tag_conf
   logic                    relocating_nxt;
   logic [1:0]              left_r;
   logic [1:0]              left_nxt;
+  logic                    scale_held_r;
+  logic                    scale_held_nxt;
 
   logic [CANDS-1:0]        cand_r;
   fptr_t [CANDS-1:0]       fptr_r;
@@ -128,6 +130,7 @@ module dbl_tag_conf
   logic [RANK_W-1:0]       count_r;
   logic [RANK_W-1:0]       rank_r      [CANDS];
   logic [RANK_W-1:0]       pick_r;
+  logic [SCALE_W-1:0]      scale_r;
   rptr_t                   loc_r;
   fptr_t                   pick_fptr_r;
   addr_t                   addr_r;
@@ -135,7 +138,11 @@ module dbl_tag_conf
   set_t                    other_r;
   rptr_t                   to_r;
 
+  logic                    pick;
   logic                    take;
+  logic [SCALE_W-1:0]      scale;
+  bitmap_t                 own_bitmap;
+  logic                    choice_lost;
   logic [CANDS-1:0]        choice_ok;
   logic [CANDS-1:0]        select;
   logic [INDEX_W-1:0]      select_index;
@@ -151,6 +158,8 @@ module dbl_tag_conf
   // Candidate masks
   // ---------------------------------------------------------------------------
 
+  assign own_bitmap = i_part_bitmap[i_part];
+
   // Conflict choice: the entry's region belongs to the partition and no
   // tracker holds it
   always_comb begin
@@ -159,7 +168,7 @@ module dbl_tag_conf
       for (int t = 0; t < TRACKERS; t++) begin
         held[t] = i_lock_valid[t] && (i_lock_fptr[t] == fptr_r[c]);
       end
-      choice_ok[c] = cand_r[c] && i_part_bitmap[i_part][fptr_r[c][FPTR_W-1-:REGION_W]] && !(|held);
+      choice_ok[c] = cand_r[c] && own_bitmap[fptr_r[c][FPTR_W-1-:REGION_W]] && !(|held);
     end
   end
 
@@ -194,11 +203,21 @@ module dbl_tag_conf
     end
   end
 
+  // Region of a held choice
+  // The partition can lose the picked region after the mask was formed. The
+  // result is then withheld in the same cycle and the mask is formed again, and
+  // the new pick reuses the output already taken so that the choice still
+  // consumes one. Both operands are registers.
+  assign choice_lost = done_r && (result_r == R_CHOICE) &&
+      !own_bitmap[pick_fptr_r[FPTR_W-1-:REGION_W]];
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
-  assign take = (state_r == S_PICK) && (count_r != '0) && i_draw_valid;
+  assign pick  = (state_r == S_PICK) && (count_r != '0) && (scale_held_r || i_draw_valid);
+  assign take  = pick && !scale_held_r;
+  assign scale = scale_held_r ? scale_r : i_draw_scale;
 
   always_comb begin
     state_nxt      = state_r;
@@ -206,12 +225,17 @@ module dbl_tag_conf
     result_nxt     = result_r;
     relocating_nxt = relocating_r;
     left_nxt       = left_r;
+    scale_held_nxt = scale_held_r;
 
     case (state_r)
       S_IDLE: begin
-        if (i_start) begin
+        if (choice_lost) begin
+          done_nxt  = 1'b0;
+          state_nxt = S_MASK;
+        end else if (i_start) begin
           relocating_nxt = (i_attempts != '0);
           left_nxt       = i_attempts;
+          scale_held_nxt = 1'b0;
           state_nxt      = (i_attempts != '0) ? S_DRAIN : S_READ;
         end
       end
@@ -242,7 +266,8 @@ module dbl_tag_conf
             result_nxt = R_NONE;
             state_nxt  = S_IDLE;
           end
-        end else if (take) begin
+        end else if (pick) begin
+          if (!relocating_r) scale_held_nxt = 1'b1;
           state_nxt = S_SELECT;
         end
       end
@@ -310,12 +335,14 @@ module dbl_tag_conf
       result_r     <= R_NONE;
       relocating_r <= 1'b0;
       left_r       <= '0;
+      scale_held_r <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       done_r       <= done_nxt;
       result_r     <= result_nxt;
       relocating_r <= relocating_nxt;
       left_r       <= left_nxt;
+      scale_held_r <= scale_held_nxt;
     end
   end
 
@@ -341,14 +368,16 @@ module dbl_tag_conf
       for (int c = 0; c < CANDS; c++) rank_r[c] <= group_base[c/4] + RANK_W'(group_below[c]);
     end
 
-    if (take) begin
+    if (pick) begin
       // Only the integer part of the scaled output is kept.
       /* verilator lint_off UNUSEDSIGNAL */
       logic [PROD_W-1:0] product;
       /* verilator lint_on UNUSEDSIGNAL */
-      product = PROD_W'(i_draw_scale) * PROD_W'(count_r);
+      product = PROD_W'(scale) * PROD_W'(count_r);
       pick_r <= product[SCALE_W+:RANK_W];
     end
+
+    if (take) scale_r <= i_draw_scale;
 
     if (state_r == S_SELECT) begin
       loc_r       <= {select_skew, i_set[select_skew], select_way};
@@ -393,10 +422,10 @@ module dbl_tag_conf
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign o_busy   = (state_r != S_IDLE);
-  assign o_done   = done_r;
+  assign o_busy   = (state_r != S_IDLE) || choice_lost;
+  assign o_done   = done_r && !choice_lost;
   assign o_reloc  = done_r && (result_r == R_RELOC);
-  assign o_choice = done_r && (result_r == R_CHOICE);
+  assign o_choice = done_r && (result_r == R_CHOICE) && !choice_lost;
   assign o_loc    = loc_r;
   assign o_fptr   = pick_fptr_r;
 
@@ -460,8 +489,17 @@ module dbl_tag_conf
   else $error("dbl_tag_conf: index request changed while stalled");
 
   a_clear_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> done_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> o_done)
   else $error("dbl_tag_conf: decision fired before its conflict was resolved");
+
+  a_choice_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_choice |-> own_bitmap[o_fptr[FPTR_W-1-:REGION_W]])
+  else $error("dbl_tag_conf: conflict choice outside the partition's regions");
+
+  a_choice_one_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scale_held_r |-> !o_draw_take)
+  else $error("dbl_tag_conf: second output taken for one conflict choice");
 `endif
 
 endmodule
