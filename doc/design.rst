@@ -368,11 +368,14 @@ in ``dec``.
 
 A miss that may install and whose compare results show a conflict starts the
 conflict engine (``dbl_tag_conf``) and holds in the decision stage until the
-engine has a result. The engine samples ``RELOC_ATTEMPTS`` when it starts.
-It reads tags through the lookup port, which it takes ahead of every other
-lookup, and it takes generator outputs from the head of the draw queue. Each
-output it takes clears the registered draw candidate, so the decision fetches
-the next one before it installs. The table below gives its states.
+engine has a result. The start waits until the decision has fetched its own
+draw (``d_known_r``), because until then its empty flag can be the one of the
+partition that the draw port served before. A running engine holds the
+decision even if the empty flag is set meanwhile. The engine samples
+``RELOC_ATTEMPTS`` when it starts. It reads tags through the lookup port,
+which it takes ahead of every other lookup, and it takes generator outputs
+from the head of the draw queue. Each output it takes clears the registered
+draw candidate, so the decision fetches the next one before it installs. The table below gives its states.
 
 =================  ==========================================================
 State              Work
@@ -388,7 +391,8 @@ State              Work
 ``S_COUNT``        Counts the candidates and forms the rank of each one.
 ``S_PICK``         Takes one output and registers ``(G[16:1] * n) >> 16``.
                    With no candidate a relocation turns to the conflict choice
-                   and a conflict choice ends without a result.
+                   and a conflict choice ends without a result. A choice made
+                   again uses the output it took before.
 ``S_SELECT``       Selects the candidate of that rank. A conflict choice ends
                    here with the candidate's location and entry.
 ``S_TAG``          Reads the sets again for the picked tag's address and
@@ -418,6 +422,14 @@ line as the victim of that install. Without a result the request is served
 uncached. Maintenance writes during a conflict choice touch only busy, claimed
 or held tags, none of which can be a choice candidate, so the choice needs no
 hold.
+
+A held choice is compared in every cycle with the current bitmap of its
+partition, using the registered entry and partition. When its region has
+gone, the engine withdraws the result in that cycle (``o_done`` low,
+``o_busy`` high) and forms the mask again from ``S_MASK``, so no decision
+fires on a removed region from the first cycle of the new bitmap. A region
+removed before the pick needs no check of its own, because only the picked
+region reaches the install.
 
 The table below gives the ports added for the engine.
 

@@ -485,6 +485,9 @@ there is evicted and written back when dirty, the new tag is written in its
 place with the same entry, and no other entry is evicted. With no conflict
 candidate, the request is served uncached (section 3.6) and consumes nothing
 further.
+A choice whose region leaves the partition before the request is decided is
+made again from the candidates that remain, with the output it has already
+consumed. With no candidate left, the request is served uncached.
 
 A conflict choice counts in ``CNT_INSTALLS``. A conflict that ends in a
 conflict choice or an uncached service is a conflict event. It increments ``CNT_CONFLICTS`` and the installing domain's
