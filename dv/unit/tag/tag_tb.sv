@@ -68,6 +68,8 @@ module tag_tb;
   fptr_t                draw_fptr;
   logic                 draw_tie;
   logic                 draw_empty;
+  logic                 port_empty;
+  logic [PARTITIONS-1:0] empty_parts;
   logic                 draw_locked;
   logic                 draw_next_valid;
   fptr_t                draw_next_fptr;
@@ -121,7 +123,7 @@ module tag_tb;
     .i_draw_valid   (draw_valid),
     .i_draw_fptr    (draw_fptr),
     .i_draw_tie     (draw_tie),
-    .i_draw_empty   (draw_empty),
+    .i_draw_empty   (port_empty),
     .i_draw_locked  (draw_locked),
     .i_draw_next_valid (draw_next_valid),
     .i_draw_next_fptr  (draw_next_fptr),
@@ -171,8 +173,8 @@ module tag_tb;
     .o_conflict_dom   (conflict_dom)
   );
 
-  // Conflict engine with relocation off and no regions, so every conflict is
-  // served uncached
+  // Conflict engine with relocation off. The partitions have no regions, so
+  // every conflict is served uncached, except in the region cases.
   logic [1:0]                reloc_attempts;
   bitmap_t [PARTITIONS-1:0]  part_bitmap;
   logic [TRACKERS-1:0]       lock_valid;
@@ -193,7 +195,6 @@ module tag_tb;
   dom_t                      conflict_dom;
 
   assign reloc_attempts = '0;
-  assign part_bitmap    = '0;
   assign lock_valid     = '0;
   assign lock_fptr      = '0;
   assign draw_scale     = '0;
@@ -304,6 +305,7 @@ module tag_tb;
   int    draw_wr;
   int    takes;
 
+  assign port_empty  = draw_empty || empty_parts[draw_part];
   assign draw_valid  = draw_wr != draw_rd;
   assign draw_fptr   = draw_mem[draw_rd%DRAW_RING].fptr;
   assign draw_tie    = draw_mem[draw_rd%DRAW_RING].tie;
@@ -1340,6 +1342,132 @@ module tag_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Partition regions in the conflict engine
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned CHOICE_PART = 3;
+
+  function automatic int region_fptr(input int region, input int offset);
+    return region * (1 << OFFSET_W) + offset;
+  endfunction
+
+  // Both sets full, candidate 0 in region first and all others in region rest
+  task automatic choice_sets(input int set, input int first, input int rest);
+    for (int s = 0; s < SKEWS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        put_tag(s, set + s, w, 'h8000 + set * 64 + s * WAYS + w, CHOICE_PART,
+                region_fptr((s == 0 && w == 0) ? first : rest, s * WAYS + w));
+      end
+    end
+  endtask
+
+  // A write hit leaves its command on the stalled rcmd port, so the choice
+  // behind it is held after the engine is done. The region of the held choice
+  // leaves the partition, then the port is released.
+  task automatic choice_held(input int set, input int hit_set, input bitmap_t regions_before,
+                             input bitmap_t regions_after, input string label);
+    int cycles;
+    pair_sync_pend();
+    engine_all();
+    free_trackers();
+    draw_clear();
+    clear_seen();
+    part_bitmap[CHOICE_PART] = regions_before;
+    put_tag(0, hit_set, 0, 'h8F00 + set, CHOICE_PART, region_fptr(5, set));
+    add_draw(region_fptr(9, 0), 0, 0);
+    add_draw(region_fptr(9, 1), 0, 0);
+    ready_manual = 1'b1;
+    rcmd_ready   = 1'b0;
+    dcmd_ready   = 1'b1;
+    offer(make_req(OP_WRITE, 'h8F00 + set, CHOICE_PART), hit_set, hit_set + 1);
+    offer(make_req(OP_READ, 'h8E00 + set, CHOICE_PART), set, set + 1);
+    cycles = 0;
+    while (!(u_dut.u_conf.done_r && !u_dut.u_conf.o_busy) && cycles < TIMEOUT) begin
+      step();
+      cycles++;
+    end
+    want(u_dut.conf_choice && u_dut.conf_fptr == fptr_t'(region_fptr(1, 0)), $sformatf(
+         "%s: choice of candidate 0 held", label));
+    repeat (3) step();
+    part_bitmap[CHOICE_PART] = regions_after;
+    empty_parts[CHOICE_PART] = regions_after == '0;
+    #0.3;
+    want(!u_dut.fire && !u_dut.conf_done && u_dut.conf_busy, $sformatf(
+         "%s: result withheld in the first cycle", label));
+    repeat (3) step();
+    rcmd_ready = 1'b1;
+    settle();
+    ready_manual = 1'b0;
+    want(takes == 1 && draw_count() == 1, $sformatf("%s: %0d outputs taken, want 1", label,
+                                                    takes));
+    want(seen_dec.size() == 1 && seen_events.conflict, $sformatf("%s: one conflict decision",
+                                                                 label));
+    pair_sync_pend();
+    model_seq = u_dut.seq_r;
+  endtask
+
+  task automatic test_choice_region();
+    // Candidate 0 leaves, so the choice is made again from the others
+    choice_sets(90, 1, 2);
+    choice_held(90, 94, bitmap_t'('b110), bitmap_t'('b100), "choice region removed");
+    want(seen_rcmd.size() == 2 && seen_rcmd[1].kind == RC_INSTALL &&
+         seen_rcmd[1].fptr == fptr_t'(region_fptr(2, 1)) &&
+         seen_rcmd[1].rptr == {1'b0, set_t'(90), way_t'(1)}, "choice made again in region 2");
+    want(seen_dec.size() == 1 && seen_dec[0].install && !seen_dec[0].uncached,
+         "choice made again installs");
+    engine_all();
+
+    // The only candidate leaves, so the request is served uncached
+    choice_sets(100, 1, 2);
+    choice_held(100, 104, bitmap_t'('b010), bitmap_t'('b000), "choice partition emptied");
+    want(seen_rcmd.size() == 1 && seen_dec.size() == 1 && seen_dec[0].uncached,
+         "choice without candidates left is uncached");
+    engine_all();
+    part_bitmap = '0;
+    empty_parts = '0;
+    free_trackers();
+    draw_clear();
+  endtask
+
+  // A hit of partition 0 fires while its draw is still fetched, and a conflict
+  // of the empty partition 1 moves in behind it. Its first empty flag is the
+  // one of partition 0, which must not start the engine.
+  task automatic test_empty_flag();
+    bit busy_seen;
+    pair_sync_pend();
+    engine_all();
+    free_trackers();
+    draw_clear();
+    clear_seen();
+    empty_parts = 16'b10;
+    fill_ways(0, 110, 0, WAYS - 1);
+    fill_ways(1, 111, 0, WAYS - 1);
+    put_tag(0, 112, 0, 'h8D00, 0, region_fptr(4, 7));
+    ready_manual = 1'b1;
+    rcmd_ready   = 1'b1;
+    dcmd_ready   = 1'b1;
+    busy_seen    = 1'b0;
+    fork
+      begin
+        offer(make_req(OP_READ, 'h8D00, 0), 112, 113);
+        offer(make_req(OP_READ, 'h8D01, 1), 110, 111);
+        settle();
+      end
+      repeat (40) begin
+        step();
+        if (u_dut.conf_busy) busy_seen = 1'b1;
+      end
+    join
+    ready_manual = 1'b0;
+    want(!busy_seen, "empty partition started the conflict engine");
+    want(seen_dec.size() == 1 && seen_dec[0].uncached && seen_dcmd.size() == 1 &&
+         seen_dcmd[0].kind == DC_READ, "hit then uncached miss of the empty partition");
+    want(takes == 0 && !seen_events.conflict, "empty partition takes no output and no conflict");
+    empty_parts = '0;
+    free_trackers();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Pairs of operations on one set
   // ---------------------------------------------------------------------------
 
@@ -1362,6 +1490,8 @@ module tag_tb;
     usable_ways    = WAYS;
     tie_skew1      = 1'b0;
     draw_empty     = 1'b0;
+    empty_parts    = '0;
+    part_bitmap    = '0;
     rcmd_ready_pct = 100;
     dcmd_ready_pct = 100;
     stub_alloc_off = 1'b0;
@@ -1389,6 +1519,8 @@ module tag_tb;
     test_random(300);
     test_pairs();
     test_cases();
+    test_choice_region();
+    test_empty_flag();
 
     // Reset under traffic, then the clear again over written sets
     put_tag(0, 3, 7, 'hD000, 1, 1700);
