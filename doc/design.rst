@@ -425,11 +425,13 @@ hold.
 
 A held choice is compared in every cycle with the current bitmap of its
 partition, using the registered entry and partition. When its region has
-gone, the engine withdraws the result in that cycle (``o_done`` low,
-``o_busy`` high) and forms the mask again from ``S_MASK``, so no decision
-fires on a removed region from the first cycle of the new bitmap. A region
-removed before the pick needs no check of its own, because only the picked
-region reaches the install.
+gone, the engine raises ``o_choice_lost`` in that cycle, which holds the
+decision, and forms the mask again from ``S_MASK``. No decision therefore
+fires on a removed region from the first cycle of the new bitmap. The flag
+enters only the decision's hold, and the forwarded claim and the command
+fields still take the held choice, which keeps the bitmap select off the
+compare path. A region removed before the pick needs no check of its own,
+because only the picked region reaches the install.
 
 The table below gives the ports added for the engine.
 

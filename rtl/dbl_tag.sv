@@ -172,6 +172,7 @@ module dbl_tag
   logic                          conf_done;
   logic                          conf_reloc;
   logic                          conf_choice;
+  logic                          conf_lost;
   rptr_t                         conf_loc;
   fptr_t                         conf_fptr;
   logic                          conf_read;
@@ -462,6 +463,7 @@ module dbl_tag
       .o_done       (conf_done),
       .o_reloc      (conf_reloc),
       .o_choice     (conf_choice),
+      .o_choice_lost(conf_lost),
       .o_loc        (conf_loc),
       .o_fptr       (conf_fptr),
       .o_read       (conf_read),
@@ -740,8 +742,9 @@ module dbl_tag
 
   // Draw for a miss that can install, after a relocation into the way left
   // A running engine holds the decision even when its partition has lost
-  // every region meanwhile.
-  assign conf_wait = sel_miss_fill && !conf_done && (conf_busy || (d_conflict_r && !d_empty_r));
+  // every region meanwhile, and so does a choice whose region has gone.
+  assign conf_wait = sel_miss_fill &&
+      (conf_lost || (!conf_done && (conf_busy || (d_conflict_r && !d_empty_r))));
   assign choice = sel_miss_fill && conf_choice;
   assign fill_draw = sel_miss_fill && !d_empty_r &&
       (conf_reloc || (!conf_busy && !conf_done && !d_conflict_r));
@@ -966,7 +969,8 @@ module dbl_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n) draw_try |-> d_known_r);
 
   a_conf_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) conf_busy |-> !fire && !draw_try);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) conf_busy || conf_lost |->
+      !fire && !draw_try);
 
   a_conf_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) conf_start |-> d_known_r);

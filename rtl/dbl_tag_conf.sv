@@ -19,6 +19,7 @@ module dbl_tag_conf
   output logic                          o_done,
   output logic                          o_reloc,
   output logic                          o_choice,
+  output logic                          o_choice_lost,
   output rptr_t                         o_loc,
   output fptr_t                         o_fptr,
 
@@ -205,9 +206,10 @@ module dbl_tag_conf
 
   // Region of a held choice
   // The partition can lose the picked region after the mask was formed. The
-  // result is then withheld in the same cycle and the mask is formed again, and
-  // the new pick reuses the output already taken so that the choice still
-  // consumes one. Both operands are registers.
+  // decision is then held in that cycle and the mask is formed again, and the
+  // new pick reuses the output already taken so that the choice still consumes
+  // one. The flag only holds the decision, so the forwarded claim and the
+  // command fields stay off the bitmap select.
   assign choice_lost = done_r && (result_r == R_CHOICE) &&
       !own_bitmap[pick_fptr_r[FPTR_W-1-:REGION_W]];
 
@@ -422,10 +424,11 @@ module dbl_tag_conf
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign o_busy   = (state_r != S_IDLE) || choice_lost;
-  assign o_done   = done_r && !choice_lost;
-  assign o_reloc  = done_r && (result_r == R_RELOC);
-  assign o_choice = done_r && (result_r == R_CHOICE) && !choice_lost;
+  assign o_busy        = (state_r != S_IDLE);
+  assign o_done        = done_r;
+  assign o_reloc       = done_r && (result_r == R_RELOC);
+  assign o_choice      = done_r && (result_r == R_CHOICE);
+  assign o_choice_lost = choice_lost;
   assign o_loc    = loc_r;
   assign o_fptr   = pick_fptr_r;
 
@@ -489,13 +492,13 @@ module dbl_tag_conf
   else $error("dbl_tag_conf: index request changed while stalled");
 
   a_clear_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> o_done)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> done_r)
   else $error("dbl_tag_conf: decision fired before its conflict was resolved");
 
   a_choice_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_choice |-> own_bitmap[o_fptr[FPTR_W-1-:REGION_W]])
-  else $error("dbl_tag_conf: conflict choice outside the partition's regions");
+    i_clear && o_choice |-> own_bitmap[o_fptr[FPTR_W-1-:REGION_W]])
+  else $error("dbl_tag_conf: conflict choice used outside the partition's regions");
 
   a_choice_one_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scale_held_r |-> !o_draw_take)

@@ -1392,8 +1392,8 @@ module tag_tb;
     part_bitmap[CHOICE_PART] = regions_after;
     empty_parts[CHOICE_PART] = regions_after == '0;
     #0.3;
-    want(!u_dut.fire && !u_dut.conf_done && u_dut.conf_busy, $sformatf(
-         "%s: result withheld in the first cycle", label));
+    want(!u_dut.fire && u_dut.conf_lost, $sformatf("%s: decision held in the first cycle",
+                                                   label));
     repeat (3) step();
     rcmd_ready = 1'b1;
     settle();
