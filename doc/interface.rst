@@ -487,7 +487,8 @@ candidate, the request is served uncached (section 3.6) and consumes nothing
 further.
 A choice whose region leaves the partition before the request is decided is
 made again from the candidates that remain, with the output it has already
-consumed. With no candidate left, the request is served uncached.
+consumed. With no candidate left, the request is served uncached and that
+output stays consumed.
 
 A conflict choice counts in ``CNT_INSTALLS``. A conflict that ends in a
 conflict choice or an uncached service is a conflict event. It increments ``CNT_CONFLICTS`` and the installing domain's
