@@ -90,8 +90,8 @@ location written by the maintenance port in the current cycle. Both terms
 covered the cycles between a release's metadata clear and its tag write,
 which no longer exist, and both have been removed.
 
-1.4 Draw harness
-----------------
+1.4 Draw harness and partition checker
+--------------------------------------
 
 The draw unit presents two candidates, the queue head (``o_draw_*``) and the
 word behind it (``o_draw_next_*``). Property 4 is asserted for both. The draw
@@ -101,6 +101,26 @@ below its region count for every count from 1 to 16 (``a_rank_range``), and
 the registered region counts and the counts of set bits below each region
 agree with the registered bitmaps (``a_region_counts``). The unit asserts the
 first two itself, but only in simulation.
+
+On the slice, property 4 is held in ``formal/dbl_formal_part.sv`` (module
+``dbl_formal_part``), of which the slice harness has one instance. Every
+install names the entry it evicts in its install command (``dec_fptr`` of
+``dbl_tag``), and the checker asserts that this entry lies in a region of the
+request's partition. The table below gives that entry for every kind of
+install.
+
+===================================  ===================================================================
+Install                              Evicted entry
+===================================  ===================================================================
+Drawn victim of a Read or Write      The registered candidate of the decision (``d_cand_fptr_r``).
+Drawn victim of a Stash              As for a Write, because a Stash installs exactly as a Write does.
+Drawn victim after a relocation      The registered candidate, drawn after the move into the way left.
+Conflict choice                      The entry of the picked tag (``pick_fptr_r`` of ``dbl_tag_conf``).
+Relocation move                      None. The tag keeps its entry and moves to an empty way.
+===================================  ===================================================================
+
+A move is checked on its own by ``a_move_free``, which asserts that the way a
+move is taken to holds no valid tag, so that no line is dropped.
 
 1.5 Slice harness parameters
 ----------------------------
@@ -118,6 +138,7 @@ Parameter           Default  Effect
 ``PARTITION_ONLY``  0        Asserts property 4 only, with the invariants of section 3.4.
 ``REACH``           0        Event n of the cover table (1 to 10) asserted never to happen, for witness runs.
 ``PAST_HOLDS``      0        Assumes that properties 1 to 3 held in the previous cycle (section 3.1).
+``PARTITION_ONLY``  0        Asserts property 4 and the conflict engine checks only, with the invariants of section 3.4.
 ==================  =======  ====================================================================
 
 With ``PARTS`` set the script writes the registers of the table below, one
@@ -134,9 +155,12 @@ Order  Register                     Value
 4      ``DOMAIN_PART[1]`` (0x404)   1
 =====  ===========================  ==========
 
-Domain 0 stays in partition 0 and domain 1 moves to partition 1. A write
-that would overlap another partition's bitmap is refused with ``PSLVERR``,
-which the script ignores.
+Write 2 removes B from partition 0, and the walker then holds B until it has
+walked it, which starts only after the RAM clear. Write 3 is refused with
+``PSLVERR`` while B waits or is walked, so the script repeats it until it is
+taken, and domain 1 moves to partition 1 only after that. Partition 1 thus
+gains its regions under traffic. Regions leave a partition only in write 2,
+which ends before the tag RAM clear does.
 
 1.6 Model reduction
 -------------------
@@ -180,15 +204,20 @@ No.  Assertion                 Expression
 1    ``a_meta_to_tag``         Every valid metadata word whose entry is not busy has an RPTR with a way below 3, and the tag there is valid and names the entry.
 2    ``a_one_tag``             No two valid tags whose entries are not busy hold the same address and domain.
 3    ``a_hit_domain``          When the decision fires a read, write or Clean-Invalidate hit, the tag at ``hit_loc`` is valid, holds the request's domain and address and names ``hit_fptr``, and the metadata of ``hit_fptr`` is valid and points at ``hit_loc``.
-4    ``a_draw_region``         When the partition's bitmap is not empty, the region of the queue head (``o_draw_fptr``) is set in the bitmap of ``i_draw_part``. The draw harness checks every cycle with ``o_draw_valid``, the slice harness the registered candidate in every cycle with ``o_draw_take``.
+4    ``a_draw_region``         When the partition's bitmap is not empty, the region of the drawn entry is set in the current bitmap of the request's partition. The draw harness checks the queue head (``o_draw_fptr``) of ``i_draw_part`` in every cycle with ``o_draw_valid``, the slice harness the registered candidate in every cycle in which a victim draw is taken (``draw_try``).
 4    ``a_draw_next_region``    As ``a_draw_region`` for ``o_draw_next_fptr`` in every cycle with ``o_draw_next_valid`` (draw harness only).
 4    ``a_install_region``      When the decision fires an install, the region of the entry it evicts (``d_cand_fptr_r``) is set in the current bitmap of the request's partition (slice harness only).
 5    ``a_answer_bound``        The request whose ID equals a free constant is answered (last response beat taken) fewer than ``BOUND`` cycles after its last request beat is taken, with memory answering within ``MEM_LATENCY`` cycles and the response port always ready. Placed in the checker ``dbl_formal_bound`` (section 3.5).
+4    ``a_install_region``      When the decision fires an install, the region of the entry it evicts (``dec_fptr``, section 1.4) is set in the current bitmap of the request's partition (slice harness only).
+4    ``a_move_free``           When the install engine takes a relocation move, the target way holds no valid tag (slice harness, without ``PARTITION_ONLY``).
+5    ``a_answer_bound``        The request whose ID equals a free constant is answered (last response beat taken) fewer than ``BOUND`` cycles after its last request beat is taken, with memory answering within ``MEM_LATENCY`` cycles and the response port always ready.
 ===  ========================  =============================================================================
 
-Properties 1 to 3 are checked once both RAM clears are done. In the slice
-harness property 4 sees two partitions only with ``PARTS`` set, and
-otherwise the reset bitmap, which holds every region.
+Properties 1 to 3 and ``a_move_free`` are checked once both RAM clears are
+done. In the slice harness property 4 sees two partitions only with ``PARTS``
+set, and otherwise the reset bitmap, which holds every region. Without a
+write of ``MODE`` the slice makes no relocation, so ``a_move_free`` is checked
+on the slice only in simulation (section 4).
 
 The slice harness also carries the cover statements of the table below,
 which measure how far a run gets. The draw harness covers a take of the head
@@ -217,6 +246,25 @@ No.    Cover                            Event
 With ``REACH`` = n the harness also asserts that event n of this table
 never happens (``a_reach``), so the counterexample of a
 bounded run is a trace to the event (section 3.2).
+=======================  ======================================================================
+Cover                    Event
+=======================  ======================================================================
+``c_answer``             A response ends.
+``c_install``            An install or invalidation retires.
+``c_part1_install``      An install of partition 1 fires (``PARTS`` only).
+``c_part1_regions``      Partition 1 holds a region (``PARTS`` only).
+``c_install_drawn``      An install of a drawn victim fires.
+``c_install_choice``     A conflict choice fires.
+``c_install_relocated``  An install fires after a relocation.
+``c_move``               The install engine takes a relocation move.
+``c_hit``                A hit fires.
+``c_evict``              An install evicts a valid entry.
+``c_writeback``          A write-back address is taken on AW.
+``c_release``            A release completes.
+``c_replay_hit``         A replayed waiter hits.
+``c_replay_primary``     A replayed waiter misses and becomes the primary of its tracker (the R3 path).
+``c_give_up``            A miss is served uncached after four locked draws (the R7 path).
+=======================  ======================================================================
 
 3. Results
 ==========
@@ -264,6 +312,31 @@ in the five minutes that followed. The witness runs of section 3.2 run
 under the same assumption and show that it leaves hits, evictions,
 releases, write-backs and replayed hits reachable. A run of the same check
 to depth 40 passed step 35 after 17 minutes and was stopped.
+``make formal`` runs the checks of the table below (recipe in
+``formal/formal.mk``, output in ``build/formal/formal``). The runs were made
+with ``FORMAL_TIMEOUT=900`` instead of the default 3,600 s per run, one run at
+a time, so no more than two solver processes ran at once. The times are
+wall-clock times on the shared 8-thread build machine under a load of about
+nine. The five runs then in the table took 258 s together.
+
+===================  ==================  ======================  ===============  ===================  ======
+Run                  Harness             Engine                  Mode             Result               Time
+===================  ==================  ======================  ===============  ===================  ======
+``draw_formal``      draw, formal size   smtbmc yices            k-induction      proved               140 s
+``draw_layout``      draw, layout size   smtbmc yices            k-induction      proved               150 s
+``draw_full``        draw, full size     smtbmc yices            k-induction      proved               181 s
+``formal_safety``    slice               smtbmc bitwuzla         BMC, depth 20    no counterexample    82 s
+``formal_bound``     slice, prompt       smtbmc bitwuzla         BMC, depth 20    no counterexample    72 s
+``part_cut_induct``  slice, cut          smtbmc yices            k-induction      proved               95 s
+===================  ==================  ======================  ===============  ===================  ======
+
+The three draw rows and ``part_cut_induct`` were measured again on this RTL,
+two runs at a time under a load of about 12 (section 3.4).
+
+The draw proofs pass by k-induction with a depth limit of 8. Both draw
+assertions are reachable: the ``reach`` task of ``formal/dbl_draw.sby``
+(cover mode, formal size, not in ``make formal``) reaches ``c_draw_take`` at
+step 5 and ``c_draw_next`` at step 6 in 3 s.
 
 Before this round ``formal_safety`` ran on ``smtbmc`` to depth 20 with
 every memory of 200 bits or wider kept as an array. On this RTL that run
@@ -381,14 +454,16 @@ the set of its address under the index function and that keep a second
 install of an address out while a tracker for it is active, and none of them
 was written.
 
-3.4 Induction of the partition property
----------------------------------------
+3.4 Proof of the partition property
+-----------------------------------
 
-The ``part_induct`` task reads the slice harness with ``PARTS`` = 1 and
-``PARTITION_ONLY`` = 1 and runs k-induction to depth 4 on the two region
-assertions of the slice (``a_draw_region``, ``a_install_region``) and the
-strengthening invariants of the table below. None of them constrains the
-tag and metadata stores, the trackers or the memory model.
+The runs of property 4 on the slice are the tasks of ``formal/dbl_part.sby``.
+Except ``free_bitmap``, every task reads the slice harness with ``PARTS`` = 1
+and ``PARTITION_ONLY`` = 1, which asserts ``a_draw_region``,
+``a_install_region``, ``a_conf_quiet`` (the decision does not fire while the
+conflict engine runs) and ``a_conf_miss`` (the engine's operation stays a
+miss) of the checker, with the strengthening invariants of the table below. No invariant constrains the tag
+and metadata stores, the trackers or the memory model.
 
 =========================  ============================================================================
 Invariant                  Statement
@@ -396,17 +471,106 @@ Invariant                  Statement
 ``a_inv_gen_fill``         The draw queue holds at most four words.
 ``a_inv_rank_range``       Every queued rank is below its region count, for every count from 1 to 16.
 ``a_inv_region_counts``    The registered region counts and the counts of set bits below each region agree with the registered bitmaps of the draw unit.
-``a_inv_draw_port``        The partition on the draw port is the decision stage's while it refills its candidate or the compare stage is empty, and the compare stage's otherwise.
+``a_inv_draw_port``        While the compare or decision stage holds an operation, the partition on the draw port is the decision stage's while it refills its candidate or the compare stage is empty, and the compare stage's otherwise.
 ``a_inv_candidate``        A decision with a valid candidate knows its draw, its empty flag matches the registered bitmap of its partition, and unless that bitmap is empty the candidate's region is set in it.
 ``a_inv_draw_head``        A valid queue head of a non-empty bitmap lies in the current bitmap of the port's partition.
 ``a_inv_draw_next``        As ``a_inv_draw_head`` for the word behind the head.
+``a_inv_conf_owner``       While the conflict engine runs or holds a result, the decision stage holds an operation.
+``a_inv_conf_hold``        With a split that leaves both partitions regions, while the conflict engine runs the decision is past its first cycle, is a miss that installs, and its empty flag is clear and its partition owns regions.
+``a_inv_conf_state``       A result is held only in the idle state, and the drain and relocation states occur only during relocation attempts.
+``a_inv_conf_mask``        From the count to the select state of a conflict choice, every masked candidate's entry lies in the current bitmap of the decision's partition.
+``a_inv_conf_rank``        From the pick state on, every candidate's rank is the number of masked candidates before it, the count is the number of masked candidates, and in the select state the pick is below the count.
+``a_inv_conf_choice``      A held conflict choice names an entry in the current bitmap of the decision's partition.
+``a_inv_script``           Up to write 2 of the script, the set counter of the tag RAM clear equals twice the number of writes done plus one in an access phase, so the clear is not done, and the bitmaps hold their reset values. After write 2, partition 0 holds not B, partition 1 holds nothing or B (B once write 3 has been taken) and the others nothing. ``PREADY`` is high in every access phase, and write 2 is never refused.
+``a_inv_parts``            The compare and decision stages hold operations of partition 0, or of partition 1 once write 3 has been taken.
+``a_inv_quiet``            Before the tag RAM clear is done, the compare and decision stages are empty and the conflict engine is idle with no result.
 =========================  ============================================================================
 
-The ``part_induct`` task was started once in this round and stopped while
-its model was being written, before the solver ran, so the induction has
-no result. The ``part`` task (BMC, depth 18) was not run. The only bounded
-figure with two partitions is the ``deep`` run of section 3.2, with no
-counterexample through step 14.
+The unbounded proof (``cut_induct``) is made on a cut model. Cut points
+(``formal/cut.ys``, ``cutpoint``) replace the signals of the table below by
+inputs that are free in every cycle, and logic that then drives no property
+is removed. A cut only adds behaviour, so a pass of the cut model holds for
+the slice. The tag stage (lookup control, compare, decision, pending list,
+conflict engine and the clear counter of the tag RAM), the draw unit without
+its generator, the register file and the register script are kept exact.
+
+==============================================================  =======================================================
+Cut signals                                                     Replaced unit output
+==============================================================  =======================================================
+``idx_valid``, ``idx_req``, ``idx_set``                         Lookups from the index unit, any request and sets.
+``reloc_idx_ready``, ``reloc_set_valid``, ``reloc_set``         Relocation index of the other skew.
+``lock_valid``, ``lock_fptr``, ``search``, ``alloc_*``          Held entries, tracker search and allocation.
+``repl_quiet``, ``move_*``, ``rcmd_ready``, ``dec_dcmd_ready``  Install engine handshakes.
+``maint``, ``maint_retire``                                     Tag writes and retirements of the install engine.
+``usable_ways``, ``tie_skew1``, ``reloc_attempts``              ``MODE`` fields, so relocation is on or off at will.
+``u_tag.rd_tag``                                                Tag RAM read data.
+``u_repl.u_draw.gen_out``                                       Generator words of the draw unit.
+``u_csr.walk_regions``                                          Regions the walker holds, so write 3 is taken or refused at will.
+==============================================================  =======================================================
+
+The cut proofs take the three assertions of the table below as assumptions
+(``chformal -assert2assume``).
+
+=================  ===========================================================================================================
+Assumption         Statement
+=================  ===========================================================================================================
+``a_conf_miss``    While the conflict engine runs, the decision's operation does not turn into a hit.
+``a_scope_parts``  Every lookup carries partition 0, or partition 1 once write 3 of the script has been taken.
+``a_scope_split``  The script's B is neither empty nor all 16 regions.
+=================  ===========================================================================================================
+
+The first two hold in the slice but are not proved. Both are asserted in
+the ``bmc`` task. ``a_conf_miss`` replaces what the cut removes: with free tag RAM data a
+re-read after a tag write can turn the held miss into a hit, which then
+fires while the engine runs. In the slice a re-read cannot bring the
+request's own line into its sets, because an install of that line in flight
+would have made the request merge. ``a_scope_parts`` restates what the
+script's domains give the index unit, which the cut leaves free.
+``a_scope_split`` limits the proof to splits in which no partition that
+receives requests is empty. With an empty partition ``a_conf_quiet`` fails
+(``quiet_bmc``, section 5), and the proof does not cover B = 0 or B = all
+16 regions. With the three assumptions, ``a_conf_quiet`` is proved together
+with property 4.
+
+The table below gives the runs of ``formal/dbl_part.sby`` on this RTL. They
+were made two at a time on the shared machine under a load of about 12.
+``make formal`` took 95 s for ``cut_induct`` alone. The ``safety`` task of
+``dbl_formal.sby``, which asserts the checker's ``a_draw_region``,
+``a_install_region``, ``a_move_free``, ``a_conf_quiet`` and ``a_conf_miss``
+in the reset configuration, passed at depth 20 in 151 s with the checker in
+place.
+
+===============  =======================  ================  =====================  ===========================================  ======
+Task             Model                    Engine            Mode                   Result                                       Time
+===============  =======================  ================  =====================  ===========================================  ======
+``cut_induct``   cut                      smtbmc yices      k-induction, depth 3   proved                                       99 s
+``bmc``          slice                    smtbmc bitwuzla   BMC, depth 20          no counterexample                            223 s
+``cut_reach``    cut                      smtbmc yices      cover, depth 24        see below                                    249 s
+``quiet_bmc``    cut, any split           smtbmc bitwuzla   BMC, depth 14          ``a_conf_quiet`` fails at step 11            102 s
+``free_bitmap``  cut, bitmaps free        smtbmc bitwuzla   BMC, depth 18          counterexample at step 15 (section 5)        702 s
+===============  =======================  ================  =====================  ===========================================  ======
+
+In the cut model, under the same assumptions as ``cut_induct``,
+``c_part1_regions`` is reached at step 8, ``c_install_drawn`` and
+``c_part1_install`` at step 10 and ``c_install_choice`` at step 15, so the
+assumptions leave drawn installs of both partitions and conflict choices in
+the proof. ``c_move`` is reached at step 22, and ``c_install_relocated`` was
+not reached within 24 steps, so no install after a relocation was seen. On the uncut slice the
+``reach`` task (cover, depth 24) reached ``c_install_drawn`` at step 13 and
+``c_part1_regions`` at step 16, after the walk of B, so the depth-20 ``bmc``
+run covers drawn installs of partition 0 but no conflict choice. The run
+was stopped while it wrote the trace of step 16, so ``c_part1_install``
+has no depth on the slice.
+
+``free_bitmap`` replaces the register file's bitmaps by free inputs, so any
+sequence of ``PART_REGIONS`` writes is allowed, and leaves out the
+invariants, which assume that regions leave a partition only before
+traffic. It takes ``a_conf_quiet`` as an assumption, so its failure does not
+come from the case of ``quiet_bmc``. It checks assertions from step 12 on (``skip``). It found the
+counterexample in 110 s and took the rest of its time to write the trace.
+Its failure is the finding of section 5, and ``cut_induct`` therefore holds only for the
+register script, in which regions leave a partition before the first
+lookup.
 
 3.5 Response bound
 ------------------
@@ -547,6 +711,11 @@ No.  Status
 3    Bounded, depth 34 (``deep``) and depth 28 in CI (``safety``), on the slice harness. No counterexample. Hits are reachable from step 24 and replayed hits by step 30 (section 3.2).
 4    Proved (unbounded, k-induction) on ``dbl_repl_draw`` at the formal, layout and full sizes, for both candidates. On the slice with two partitions (``a_install_region``), bounded at depth 15 (``deep`` with the partition script); the induction of section 3.4 has no result.
 5    Bounded on the slice at M = 1 (``BOUND`` = 24, depth 33), which covers only the first request. The deeper run fails for ``BOUND`` = 24 on a partial Write, as the derivation expects, so no slice pass covers a request on the R3 or R7 path. The R3 and R7 paths are reached on the slice, and their terms are proved without a depth limit on the tag stage. The derived bound, 73 + 52k cycles at M = 1 for a request that shares the pool with k others, is not proved.
+1    Bounded, depth 20 (``safety``), on the slice harness. No counterexample. Not proved: the induction of section 3.3 is not closed.
+2    Bounded, depth 20 (``safety``), on the slice harness. No counterexample. Not proved. No invariant yet ties a pending install to the absence of its address in the store (tracker search, merges and the placement of tags by the index function).
+3    Bounded, depth 20 (``safety``), on the slice harness. No counterexample, but no run reaches a hit (section 3.2).
+4    Proved (unbounded, k-induction) on ``dbl_repl_draw`` at the formal, layout and full sizes, for both candidates. On the slice with the partition script, proved for every install (drawn victims, conflict choices, installs after a relocation) on the cut model of section 3.4, for every split that leaves both partitions regions, under the unproved assumptions ``a_conf_miss`` and ``a_scope_parts``. Bounded at depth 20 on the uncut slice. Not proved for ``PART_REGIONS`` writes under traffic, where a conflict choice can evict an entry of a removed region, nor for an empty partition, where the conflict engine can outlive its decision (section 5).
+5    Bounded, depth 20, ``BOUND`` = 12, memory answering at once, on the slice harness before this round's change. No counterexample. Not rerun. Not proved for a loaded slice, and R3 and R7 are not reached.
 ===  ========================================================================================
 
 The depth-20 figures come from the runs of section 3.1, made on this RTL
@@ -577,6 +746,12 @@ Assertion               Geometry       Check
 ``a_install_region``    all            As ``a_install_region`` of the slice harness, on every install that fires.
 ``a_answer_id``         all            While a request of an ID is open, a response of that ID ends within ``RESPONSE_BOUND`` (65,536) cycles in which the response channel could move.
 ``a_answer_gap``        all            While a request is open, a response ends within ``RESPONSE_BOUND`` (65,536) cycles in which the response channel could move.
+``a_draw_region``       all            As property 4 for the registered candidate, whenever a victim draw is taken (``draw_try``).
+``a_install_region``    all            As ``a_install_region`` of the slice harness, on the evicted entry (``dec_fptr``) of every install that fires, conflict choices included.
+``a_move_free``         all            When the install engine takes a relocation move, the target way of the tag copy holds no valid tag.
+``a_conf_miss``         all            While the conflict engine runs, the decision's operation is not a hit (assumption of section 3.4).
+``a_answer_id``         all            While a request of an ID is open, a response of that ID ends within ``RESPONSE_BOUND`` (4096) cycles in which the response channel could move.
+``a_answer_gap``        all            While a request is open, a response ends within ``RESPONSE_BOUND`` (4096) cycles in which the response channel could move.
 ======================  =============  ==========================================================================
 
 The scans are left out at the layout and full sizes, where a store has
@@ -633,10 +808,58 @@ formal-size entries of ``dv/tests/tests.list``. 79 passed. The two entries of
 check, not on an assertion of ``dbl_props``. No assertion of ``dbl_props``
 failed. The layout-size and full-size entries were not run.
 
+After ``a_install_region`` moved to the evicted entry and ``a_move_free`` was
+added, the partition, walker, stash, conflict and relocation tests were run
+with ``dv/run_tests.py --build-dir build/fvpart --jobs 2`` on a list of 21
+entries: ``walk_serial``, ``walk_reset``, ``region_reassign``,
+``stash_partition`` and ``part_victim_stats`` at the formal and layout sizes,
+``partition_shares`` and ``r11_reloc_isolation`` at the layout size, and
+``partition_min_limit``, ``conflict_eviction`` (two seeds), ``conflict_locked``
+(two seeds) and ``relocation_serial`` (seeds 1, 3 and 4) at the formal size,
+with ``relocation_serial`` seed 6 at the layout size. Nineteen passed. The two
+that failed, ``conflict_locked`` seed 2 and ``r11_reloc_isolation``, fail in
+their own checks and are listed in ``dv/tests/known_issues.list``. No
+assertion of ``dbl_props`` or of the RTL fired in any of the 21 runs, and the
+relocation tests take moves, so ``a_move_free`` and the RTL's ``a_conf_quiet``
+held over them. ``a_conf_miss`` was added after these runs, and the
+formal-size entries of ``conflict_eviction`` (two seeds), ``conflict_locked``
+(seed 1), ``relocation_serial`` (seeds 1, 3 and 4), ``stash_partition`` and
+``region_reassign`` were run again with it. All eight passed without an
+assertion.
+
 5. Findings
 ===========
 
-No property of the requirements failed in any run, and no induction step
+Property 4 fails when a region leaves a partition while a conflict choice
+of that partition is under way. The conflict engine (``dbl_tag_conf``) forms
+its candidate mask from the bitmap in the mask state and does not look at the
+bitmap again, and the decision fires the choice without a check of its own.
+In the counterexample of ``free_bitmap`` the mask holds a candidate whose
+region is set, the bitmap then loses that region, and the choice fires
+later and evicts that entry. The interface specification (section 8.4)
+requires that no conflict choice uses a removed region from the cycle after
+the write's access phase. The same gap lets a walk pass the entry before
+the choice's install writes it, so a line of the partition can stay in a
+region it no longer owns. The drawn victims do not have this gap, because a
+changed bitmap holds the draw port invalid for a cycle, which drops the
+registered candidate.
+
+``dbl_tag`` can also start the conflict engine for a miss whose partition
+has no regions. When an operation moves into the decision stage while the
+draw port still serves the operation before it in another partition, its
+empty flag is copied from that other partition and fetched again in the
+next cycle. The engine may start in that first cycle. Once the flag shows
+the empty bitmap, the decision no longer waits for the engine and fires
+uncached while the engine runs, against the assertion ``a_conf_quiet`` of
+``dbl_tag``, and the next operation finds the engine busy or holding a
+result formed for the sets of the one before. In the ``quiet_bmc`` trace,
+with B = 0 and so partition 1 empty, an operation of partition 0 that takes
+no victim fires while its candidate is still fetched, a conflicting miss of
+partition 1 moves in, the engine starts in its first cycle, and the miss
+fires uncached one cycle later. The trace is of the cut
+model, in which the conflict comes from free tag data. On the slice the two
+sets must first be filled, which the bounded runs do not reach. No
+other property of the requirements failed in any run, and no induction step
 ended in a state that was shown to be reachable. The simulation runs of
 section 4 raised no assertion of ``dbl_props``. The release window of the
 earlier RTL, in which a released entry's metadata was cleared before its tag,
@@ -666,8 +889,6 @@ Task             Mode         Depth  Parameters
 ``safety``       BMC          20     none
 ``bound``        BMC          20     ``MEM_LATENCY`` = 1, ``BOUND`` = 12
 ``bound_slow``   BMC          20     ``MEM_LATENCY`` = 3, ``BOUND`` = 16
-``part``         BMC          18     ``PARTS`` = 1
-``part_induct``  k-induction  4      ``PARTS`` = 1, ``PARTITION_ONLY`` = 1
 ``deep``         BMC          30     none
 ``reach``        cover        36     none
 ``pdr``          abc pdr             none
@@ -685,3 +906,13 @@ in either target, nor is the ``reach`` task of ``dbl_draw.sby``. A ``reach``
 task fails whenever a cover statement is out of reach, which measures the
 runs rather than the design. The ``pdr`` task runs ``abc pdr`` on the slice
 harness without the invariants.
+The tasks of ``dbl_part.sby`` are given in section 3.4. ``make formal`` runs
+``safety`` and ``bound``, the three draw tasks of ``dbl_draw.sby`` and
+``cut_induct`` of ``dbl_part.sby``. The other tasks are not in it.
+``make formal-part`` runs ``bmc`` and ``free_bitmap`` of ``dbl_part.sby``
+outside CI, and fails for as long as ``free_bitmap`` finds the counterexample
+of section 5. The ``reach`` tasks of ``dbl_draw.sby`` and ``dbl_part.sby``
+are not in ``make formal`` either. A ``reach`` task fails whenever a cover
+statement is out of reach, which measures the runs rather than the design.
+The ``pdr`` task runs ``abc pdr`` on the slice harness without the
+invariants.

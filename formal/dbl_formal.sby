@@ -12,16 +12,12 @@ reach pdr induct: lean
 invariants: lean aig
 bound
 bound_slow
-part
-part_induct
 
 [options]
 safety: mode bmc
 deep: mode bmc
 bound: mode bmc
 bound_slow: mode bmc
-part: mode bmc
-part_induct: mode prove
 reach: mode cover
 pdr: mode prove
 induct: mode prove
@@ -31,8 +27,6 @@ safety: depth 28
 deep: depth 34
 bound: depth 20
 bound_slow: depth 20
-part: depth 18
-part_induct: depth 4
 reach: depth 36
 induct: depth 3
 invariants: depth 32
@@ -65,8 +59,6 @@ reach_replay_primary: read_slang -f files.f --top dbl_formal_top -G REACH=8 -G P
 reach_give_up: read_slang -f files.f --top dbl_formal_top -G REACH=9 -G PAST_HOLDS=1
 bound: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1 -G BOUND=12
 bound_slow: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=3 -G BOUND=16
-part: read_slang -f files.f --top dbl_formal_top -G PARTS=1
-part_induct: read_slang -f files.f --top dbl_formal_top -G PARTS=1 -G PARTITION_ONLY=1
 pdr: read_slang -f files.f --top dbl_formal_top
 induct: read_slang -f files.f --top dbl_formal_top -G INDUCT=1 -G BIJECTION_ONLY=1
 invariants: read_slang -f files.f --top dbl_formal_top -G INDUCT=1
@@ -118,4 +110,5 @@ formal/lib/dbl_ram_sp.sv  lib/dbl_ram_sp.sv
 formal/lib/dbl_ram_2p.sv  lib/dbl_ram_2p.sv
 formal/lib/dbl_perm.sv    lib/dbl_perm.sv
 formal/dbl_formal_bound.sv  dbl_formal_bound.sv
+formal/dbl_formal_part.sv dbl_formal_part.sv
 formal/dbl_formal_top.sv  dbl_formal_top.sv

@@ -33,4 +33,5 @@ rtl/dbl_csr_walk.sv
 rtl/dbl_csr.sv
 rtl/dbl_top.sv
 formal/dbl_formal_bound.sv
+formal/dbl_formal_part.sv
 formal/dbl_formal_top.sv
