@@ -110,5 +110,5 @@ formal/lib/dbl_ram_sp.sv  lib/dbl_ram_sp.sv
 formal/lib/dbl_ram_2p.sv  lib/dbl_ram_2p.sv
 formal/lib/dbl_perm.sv    lib/dbl_perm.sv
 formal/dbl_formal_bound.sv  dbl_formal_bound.sv
-formal/dbl_formal_part.sv dbl_formal_part.sv
+formal/dbl_formal_part.sv   dbl_formal_part.sv
 formal/dbl_formal_top.sv  dbl_formal_top.sv
