@@ -1485,7 +1485,8 @@ localparam int CHOICE_REREAD = 8;
 longint choice_dec_at[longint];
 bit     choice_watch_on;
 
-// First decision cycle of each accepted request
+// First decision cycle of each accepted request. The record shows the
+// registered decision output, so the decision fired one cycle earlier.
 task choice_dec_watch();
   int id;
   forever begin
@@ -1494,7 +1495,7 @@ task choice_dec_watch();
     id = int'(vif.dec_id);
     if (vif.dec_fire && inflight.exists(id) && inflight[id].seq != 0 &&
         !choice_dec_at.exists(inflight[id].seq))
-      choice_dec_at[inflight[id].seq] = vif.cycle;
+      choice_dec_at[inflight[id].seq] = vif.cycle - 1;
   end
 endtask
 
