@@ -832,8 +832,18 @@ Port                   Direction  Width         Description
 
 Each partition queue is first in, first out, so a blocked head holds back its
 own partition only. Weighted round-robin interleaves grants and starts its
-search after the partition granted last. A partition keeps unused grants of a
-round until no eligible partition has any left. Eligibility is registered one
+search after the partition last granted a shared tracker. A grant that takes
+a tracker reserved by its partition's minimum leaves the search start where it
+is. While every shared tracker is busy, a partition at or above its minimum
+is eligible only in the cycle one frees, so a start moved by the reserved
+grants in between would give every shared tracker to the lowest-numbered
+waiting partition. A partition
+keeps unused grants of a round until no eligible partition has any left. A
+partition waits when its head is not blocked by the same-address order, it is
+below its maximum and neither ``i_part_hold`` nor ``i_adm_stop`` applies to
+it. A waiting partition that holds grants is passed over by fewer than
+``PARTITIONS`` shared grants made while it is eligible, which
+``a_bypass_bound`` of ``dbl_ingress_arb`` checks. Eligibility is registered one
 cycle ahead, so a credit return or a change of a minimum or maximum takes
 effect one cycle late. Apart from the quota rule of the interface
 specification, admission grants only while at least one tracker is free, so a

@@ -185,6 +185,8 @@ module dbl_ingress
   // ---------------------------------------------------------------------------
 
   part_vec_t quota_ok;
+  part_vec_t below_max;
+  logic      charge_reserved;
   logic      int_ok;
   part_vec_t below_min;
   logic      all_free;
@@ -209,6 +211,8 @@ module dbl_ingress
       .i_trk_free_valid(i_trk_free_valid),
       .i_trk_free_part (i_trk_free_part),
       .o_quota_ok      (quota_ok),
+      .o_below_max     (below_max),
+      .o_charge_reserved(charge_reserved),
       .o_int_ok        (int_ok),
       .o_below_min     (below_min),
       .o_all_free      (all_free)
@@ -219,6 +223,7 @@ module dbl_ingress
   // ---------------------------------------------------------------------------
 
   part_vec_t part_blocked;
+  part_vec_t part_waiting;
   logic      out_ready;
   logic      first_served;
   logic      int_waiting;
@@ -232,6 +237,11 @@ module dbl_ingress
   assign int_waiting  = int_valid && !int_ok;
   assign part_blocked = i_part_hold | {PARTITIONS{i_adm_stop}} | (int_waiting ? ~below_min : '0);
 
+  // A head that waits only for a tracker or response room keeps its
+  // partition in the round, including while an internal operation waits.
+  assign part_waiting = queue_valid & ~head_blocked & below_max & ~i_part_hold &
+                        ~{PARTITIONS{i_adm_stop}};
+
   // The output stage takes a grant when it could take a replay
   assign out_ready    = o_replay_ready;
 
@@ -244,6 +254,8 @@ module dbl_ingress
       .i_head_read     (head_read),
       .i_quota_ok      (quota_ok),
       .i_part_blocked  (part_blocked),
+      .i_part_waiting  (part_waiting),
+      .i_charge_reserved(charge_reserved),
       .i_out_ready     (out_ready),
       .i_replay_valid  (first_served),
       .i_rsp_done_valid(i_rsp_done_valid),

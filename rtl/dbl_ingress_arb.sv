@@ -21,6 +21,12 @@ module dbl_ingress_arb
     input logic [PARTITIONS-1:0] i_quota_ok,
     input logic [PARTITIONS-1:0] i_part_blocked,
 
+    // Partitions whose head waits only for a tracker or response room
+    input logic [PARTITIONS-1:0] i_part_waiting,
+
+    // The grant takes a tracker reserved by its partition's minimum
+    input logic i_charge_reserved,
+
     // Output stage free, replay offered
     input logic i_out_ready,
     input logic i_replay_valid,
@@ -158,17 +164,24 @@ module dbl_ingress_arb
     if (i_replay_valid) grant_onehot = '0;
   end
 
+  // A grant from a reserved tracker leaves the search start where it is.
+  // Partitions above their minimum are eligible only in the cycle a shared
+  // tracker frees, and moving the start on the grants between those cycles
+  // would hand every shared tracker to the lowest waiting partition.
+  logic pointer_move;
+
   // Replays take the admission port ahead of new requests
   assign grant_enable = i_out_ready && !i_replay_valid;
   assign grant_new    = grant_enable && (|eligible);
   assign grant_read   = |(grant_onehot & i_head_read);
+  assign pointer_move = grant_new && !i_charge_reserved;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tokens_r     <= '0;
       after_mask_r <= '1;
     end else if (grant_new) begin
-      after_mask_r <= ~((grant_onehot << 1) - part_vec_t'(1));
+      if (pointer_move) after_mask_r <= ~((grant_onehot << 1) - part_vec_t'(1));
       for (int p = 0; p < PARTITIONS; p++) begin
         if (!any_tokens) tokens_r[p] <= i_part_weight[p];
         if (grant_onehot[p]) begin
@@ -194,6 +207,43 @@ module dbl_ingress_arb
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Shared grants to other partitions while a partition waits with tokens.
+  // Each one is made in a cycle in which that partition is eligible too, so
+  // the search start passes it within PARTITIONS - 1 of them. A shared grant
+  // while its head lacks response room or is held back restarts the count.
+  localparam int unsigned BYPASS_W = $clog2(PARTITIONS + 1);
+
+  logic [PARTITIONS-1:0][BYPASS_W-1:0] bypass_r;
+  logic                                bypass_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bypass_r <= '0;
+    end else begin
+      for (int p = 0; p < PARTITIONS; p++) begin
+        logic room_short;
+        room_short = i_head_read[p] ? !room_two_r : !room_one_r;
+        if (!i_part_waiting[p] || (tokens_r[p] == 4'd0) || (grant_new && grant_onehot[p]) ||
+            (pointer_move && (room_short || i_part_blocked[p]))) begin
+          bypass_r[p] <= '0;
+        end else if (pointer_move) begin
+          bypass_r[p] <= bypass_r[p] + BYPASS_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    bypass_ok = 1'b1;
+    for (int p = 0; p < PARTITIONS; p++) bypass_ok &= bypass_r[p] < BYPASS_W'(PARTITIONS);
+  end
+
+  a_bypass_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_ok);
+
+  a_eligible_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (eligible & ~i_part_waiting) == '0);
+
   a_room_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) room_r <= ROOM_W'(RSP_ROOM));
 

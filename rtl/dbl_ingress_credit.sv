@@ -23,8 +23,12 @@ module dbl_ingress_credit
     input logic  i_trk_free_valid,
     input part_t i_trk_free_part,
 
-    // Partitions that may take a credit
+    // Partitions that may take a credit, partitions below their maximum
     output logic [PARTITIONS-1:0] o_quota_ok,
+    output logic [PARTITIONS-1:0] o_below_max,
+
+    // The charge of this cycle takes a tracker reserved by a minimum
+    output logic o_charge_reserved,
 
     // Internal operation may take a shared credit, partitions below minimum
     output logic                  o_int_ok,
@@ -74,6 +78,7 @@ module dbl_ingress_credit
   logic                       int_above_r;
   logic                       charged_above_r;
   part_vec_t                  below_min_r;
+  part_vec_t                  below_max_r;
   logic                       all_free_r;
 
   // ---------------------------------------------------------------------------
@@ -87,6 +92,7 @@ module dbl_ingress_credit
   // delays a grant.
   reserve_t                   reserve;
   part_vec_t                  below_min;
+  part_vec_t                  below_max;
   part_vec_t                  quota_none_nxt;
   part_vec_t                  quota_self_nxt;
   part_vec_t                  quota_below_nxt;
@@ -101,6 +107,7 @@ module dbl_ingress_credit
     reserve = '0;
     for (int p = 0; p < PARTITIONS; p++) begin
       below_min[p] = held_r[p] < i_part_min[p];
+      below_max[p] = held_r[p] < i_part_max[p];
       if (below_min[p]) reserve += reserve_t'(i_part_min[p]) - reserve_t'(held_r[p]);
     end
   end
@@ -166,6 +173,7 @@ module dbl_ingress_credit
       int_above_r     <= 1'b0;
       charged_above_r <= 1'b0;
       below_min_r     <= '0;
+      below_max_r     <= '0;
       all_free_r      <= 1'b0;
     end else begin
       for (int p = 0; p < PARTITIONS; p++) begin
@@ -188,12 +196,16 @@ module dbl_ingress_credit
       int_above_r     <= int_above_nxt;
       charged_above_r <= i_charge_valid && !charge_below;
       below_min_r     <= below_min;
+      below_max_r     <= below_max;
       all_free_r      <= free_trk_r == held_t'(TRACKERS);
     end
   end
 
+  assign o_charge_reserved = i_charge_valid && charge_below;
+
   assign o_int_ok    = charged_above_r ? int_above_r : int_none_r;
   assign o_below_min = below_min_r;
+  assign o_below_max = below_max_r;
   assign o_all_free  = all_free_r;
 
   // ---------------------------------------------------------------------------
