@@ -746,6 +746,63 @@ module tb;
     default_config();
   endtask
 
+  // Minimums of partitions 0 to 2 leave one shared tracker, and every
+  // partition keeps a request waiting. Partitions below their minimum are
+  // granted from their own trackers between the contests for the shared one.
+  task automatic test_shared_contest();
+    localparam int LIFE = 40;
+    int gap_max[PARTITIONS];
+    int gap[PARTITIONS];
+    int open[PARTITIONS];
+    int last_grants[PARTITIONS];
+    int bound;
+    int worst;
+    default_config();
+    for (int p = 0; p < 3; p++) begin
+      part_min[p] = (TRK_W + 1)'((EXP_TRACKERS - 1) / 3 + ((p < (EXP_TRACKERS - 1) % 3) ? 1 : 0));
+    end
+    credit_delay = LIFE;
+    rsp_delay    = 4;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      gap_max[p]     = 0;
+      gap[p]         = 0;
+      last_grants[p] = grants_of[p];
+    end
+    for (int n = 0; n < 30000; n++) begin
+      int low;
+      for (int p = 0; p < PARTITIONS; p++) open[p] = 0;
+      for (int i = 0; i < 256; i++) if (by_id[i].live && !by_id[i].admitted) open[by_id[i].part]++;
+      low = 0;
+      for (int p = 1; p < PARTITIONS; p++) if (open[p] < open[low]) low = p;
+      // Requester IDs wrap at 256, so a new request waits for the ID it will take
+      if (send_q.size() < 2 && !by_id[(next_id+cur_active+send_q.size())%256].live) begin
+        send_q.push_back(good_req(OP_READ, unique_addr(), dom_t'(low)));
+      end
+      @(negedge clk);
+      for (int p = 0; p < PARTITIONS; p++) begin
+        if (grants_of[p] != last_grants[p] || open[p] == 0) gap[p] = 0;
+        else gap[p]++;
+        if (gap[p] > gap_max[p]) gap_max[p] = gap[p];
+        last_grants[p] = grants_of[p];
+      end
+    end
+
+    // Each contest follows a shared tracker life, and a partition waits out
+    // at most its own round and one grant to every other partition
+    bound = 2 * PARTITIONS * (LIFE + 4);
+    worst = 0;
+    for (int p = 0; p < PARTITIONS; p++) if (gap_max[p] > gap_max[worst]) worst = p;
+    $display("shared contest: longest wait %0d cycles in partition %0d, bound %0d", gap_max[worst],
+             worst, bound);
+    for (int p = 0; p < PARTITIONS; p++) begin
+      check(gap_max[p] <= bound, $sformatf(
+            "partition %0d waited %0d cycles for a grant", p, gap_max[p]));
+    end
+    drain();
+    credit_delay = 2;
+    default_config();
+  endtask
+
   task automatic test_room();
     int base;
     rsp_on = 0;
@@ -1014,6 +1071,7 @@ module tb;
     test_weights();
 `endif
     test_credits();
+    test_shared_contest();
     test_room();
     test_replay();
     test_internal();
