@@ -692,6 +692,14 @@ partitions whose queue head may be admitted. In each round a partition
 receives up to ``WEIGHT`` grants. Replays of waiting requests are admitted
 ahead of new requests.
 
+The search of each round starts after the partition last granted a tracker
+that no minimum reserves, and a grant that takes a tracker reserved by its
+partition's minimum does not move it. While every tracker is in use, the
+queue head of partition ``p`` is therefore admitted within
+``PARTITIONS`` plus the sum of ``WEIGHT[q]`` over the other partitions of
+unreserved grants, provided ``p`` is below its maximum, is not paused by a
+region walk, waits for no older request to its line and has response room.
+
 A queue head waits while an older request to the same line address has not
 yet been admitted, so a domain moved to another partition never overtakes its
 own older requests.
