@@ -1917,6 +1917,7 @@ function bit clean_inv_stable(ref_req q[$]);
   ref_model copy;
   int busy_skew[$];
   int busy_set[$];
+  int busy_way[$];
   int s;
   int i;
   int w;
@@ -1925,8 +1926,10 @@ function bit clean_inv_stable(ref_req q[$]);
     if (q[k].op == REF_CLEAN_INV && copy.lookup(q[k].dom, q[k].addr, s, i, w)) begin
       busy_skew.push_back(s);
       busy_set.push_back(i);
+      busy_way.push_back(w);
     end else if (q[k].op != REF_CLEAN_INV && !copy.holds(q[k].dom, q[k].addr) &&
-                 !choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set)) begin
+                 (!choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set) ||
+                  !way_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set, busy_way))) begin
       return 0;
     end
     void'(copy.predict(q[k]));

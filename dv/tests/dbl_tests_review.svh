@@ -82,16 +82,29 @@ function bit choice_stable(ref_model m, ref_dom_t dom, ref_addr_t a, int busy_sk
   return skew_choice(count[0], count[1]) == skew_choice(fewer[0], fewer[1]);
 endfunction
 
+// The tag goes to the lowest invalid way, so a busy way must not be the lowest
+// invalid way of its set in the serialized model
+function bit way_stable(ref_model m, ref_dom_t dom, ref_addr_t a, int busy_skew[$],
+                        int busy_set[$], int busy_way[$]);
+  foreach (busy_skew[b])
+    if (m.set_index(busy_skew[b], dom, a) == busy_set[b] &&
+        m.lowest_invalid(busy_skew[b], busy_set[b]) == busy_way[b])
+      return 0;
+  return 1;
+endfunction
+
 // An install in the batch may find its drawn entry held by an older install or
 // Clean-Invalidate of the same batch, or see a way freed by an older eviction.
 // The slice then redraws or chooses differently from the serialized model, so
 // such batches are avoided.
 function bit batch_may_lock(ref_req q[$]);
   ref_model copy;
+  ref_model pre;
   ref_pred p;
   int held[$];
   int busy_skew[$];
   int busy_set[$];
+  int busy_way[$];
   int s;
   int i;
   int w;
@@ -101,19 +114,28 @@ function bit batch_may_lock(ref_req q[$]);
     if (q[k].op == REF_CLEAN_INV && copy.lookup(q[k].dom, q[k].addr, s, i, w))
       held.push_back(copy.tag_fptr[s][i][w]);
     if (q[k].op != REF_CLEAN_INV && !copy.holds(q[k].dom, q[k].addr) &&
-        !choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set))
+        (!choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set) ||
+         !way_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set, busy_way)))
       return 1;
-    e = copy.draw_entry(perm(copy.key_gen, 8'd0, 42'(copy.gen_count)),
-                        copy.part_regions[copy.domain_part[q[k].dom]]);
-    s = copy.ent_skew[e];
-    i = copy.ent_set[e];
+    pre = new copy;
     p = copy.predict(q[k]);
     if (p.install) begin
       foreach (held[h]) if (held[h] == p.entry) return 1;
       held.push_back(p.entry);
       if (p.evicted) begin
+        // The victim's tag, after a relocation that may have moved it
+        e = p.entry;
+        s = pre.ent_skew[e];
+        i = pre.ent_set[e];
+        w = pre.ent_way[e];
+        if (p.relocated && pre.tag_fptr[p.reloc_skew][p.reloc_set][p.reloc_way] == e) begin
+          s = 1 - p.reloc_skew;
+          i = pre.set_index(s, p.reloc_dom, p.reloc_addr);
+          w = pre.lowest_invalid(s, i);
+        end
         busy_skew.push_back(s);
         busy_set.push_back(i);
+        busy_way.push_back(w);
       end
     end
   end
