@@ -99,12 +99,10 @@ endfunction
 // such batches are avoided.
 function bit batch_may_lock(ref_req q[$]);
   ref_model copy;
-  ref_model pre;
   ref_pred p;
   int held[$];
   int busy_skew[$];
   int busy_set[$];
-  int busy_way[$];
   int s;
   int i;
   int w;
@@ -114,28 +112,19 @@ function bit batch_may_lock(ref_req q[$]);
     if (q[k].op == REF_CLEAN_INV && copy.lookup(q[k].dom, q[k].addr, s, i, w))
       held.push_back(copy.tag_fptr[s][i][w]);
     if (q[k].op != REF_CLEAN_INV && !copy.holds(q[k].dom, q[k].addr) &&
-        (!choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set) ||
-         !way_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set, busy_way)))
+        !choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set))
       return 1;
-    pre = new copy;
+    e = copy.draw_entry(perm(copy.key_gen, 8'd0, 42'(copy.gen_count)),
+                        copy.part_regions[copy.domain_part[q[k].dom]]);
+    s = copy.ent_skew[e];
+    i = copy.ent_set[e];
     p = copy.predict(q[k]);
     if (p.install) begin
       foreach (held[h]) if (held[h] == p.entry) return 1;
       held.push_back(p.entry);
       if (p.evicted) begin
-        // The victim's tag, after a relocation that may have moved it
-        e = p.entry;
-        s = pre.ent_skew[e];
-        i = pre.ent_set[e];
-        w = pre.ent_way[e];
-        if (p.relocated && pre.tag_fptr[p.reloc_skew][p.reloc_set][p.reloc_way] == e) begin
-          s = 1 - p.reloc_skew;
-          i = pre.set_index(s, p.reloc_dom, p.reloc_addr);
-          w = pre.lowest_invalid(s, i);
-        end
         busy_skew.push_back(s);
         busy_set.push_back(i);
-        busy_way.push_back(w);
       end
     end
   end
