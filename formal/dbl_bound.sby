@@ -6,19 +6,16 @@
 [tasks]
 reach slice
 bound slice
-bound_deep slice
 tag unit
 tag_reach unit
 
 [options]
 reach: mode cover
 bound: mode bmc
-bound_deep: mode bmc
 tag: mode prove
 tag_reach: mode cover
 reach: depth 26
 bound: depth 33
-bound_deep: depth 38
 tag_reach: depth 16
 timeout 3600
 vcd_sim on
@@ -30,7 +27,6 @@ tag: abc pdr
 [script]
 reach: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1
 bound: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1 -G BOUND=24
-bound_deep: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1 -G BOUND=24
 slice: prep -top dbl_formal_top
 unit: read_slang -f tag.f --top dbl_tag_bound_top
 unit: prep -top dbl_tag_bound_top

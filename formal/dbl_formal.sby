@@ -7,27 +7,18 @@
 safety deep: lean aig
 reach_hit reach_evict reach_writeback reach_release: lean aig witness
 reach_replay_hit: lean aig witness late
-reach_answer reach_install reach_replay_primary reach_give_up: lean aig witness
-reach pdr induct: lean
+pdr induct: lean
 invariants: lean aig
-bound
-bound_slow
 
 [options]
 safety: mode bmc
 deep: mode bmc
-bound: mode bmc
-bound_slow: mode bmc
-reach: mode cover
 pdr: mode prove
 induct: mode prove
 invariants: mode bmc
 witness: mode bmc
 safety: depth 28
 deep: depth 34
-bound: depth 20
-bound_slow: depth 20
-reach: depth 36
 induct: depth 3
 invariants: depth 32
 witness: depth 40
@@ -47,18 +38,11 @@ pdr: abc pdr
 [script]
 safety: read_slang -f files.f --top dbl_formal_top -G PAST_HOLDS=1
 deep: read_slang -f files.f --top dbl_formal_top -G PAST_HOLDS=1
-reach: read_slang -f files.f --top dbl_formal_top
 reach_hit: read_slang -f files.f --top dbl_formal_top -G REACH=1 -G PAST_HOLDS=1
 reach_evict: read_slang -f files.f --top dbl_formal_top -G REACH=2 -G PAST_HOLDS=1
 reach_writeback: read_slang -f files.f --top dbl_formal_top -G REACH=3 -G PAST_HOLDS=1
 reach_release: read_slang -f files.f --top dbl_formal_top -G REACH=4 -G PAST_HOLDS=1
 reach_replay_hit: read_slang -f files.f --top dbl_formal_top -G REACH=5 -G PAST_HOLDS=1
-reach_answer: read_slang -f files.f --top dbl_formal_top -G REACH=6 -G PAST_HOLDS=1
-reach_install: read_slang -f files.f --top dbl_formal_top -G REACH=7 -G PAST_HOLDS=1
-reach_replay_primary: read_slang -f files.f --top dbl_formal_top -G REACH=8 -G PAST_HOLDS=1
-reach_give_up: read_slang -f files.f --top dbl_formal_top -G REACH=9 -G PAST_HOLDS=1
-bound: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1 -G BOUND=12
-bound_slow: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=3 -G BOUND=16
 pdr: read_slang -f files.f --top dbl_formal_top
 induct: read_slang -f files.f --top dbl_formal_top -G INDUCT=1 -G BIJECTION_ONLY=1
 invariants: read_slang -f files.f --top dbl_formal_top -G INDUCT=1

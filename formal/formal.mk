@@ -30,7 +30,8 @@ formal-deep: $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(call formal_name,$(run))
 # A run passes only when sby meets the task's expectation: PASS, or FAIL for
 # a task that expects the counterexample of a reach event. UNKNOWN, ERROR,
 # TIMEOUT or a missing status file fail the target, so an undecided proof
-# never passes.
+# never passes. A reach or cover run whose step cannot be read from its log
+# fails as well, because its figure would be lost.
 formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@run='$(call formal_run,$*)'; name=$*; \
@@ -45,12 +46,21 @@ formal-%:
 	mode=$$(awk '$$1 == "mode" { print $$2 }' $$dir/config.sby 2>/dev/null); \
 	depth=$$(awk '$$1 == "depth" { print $$2 }' $$dir/config.sby 2>/dev/null); \
 	step=$$(grep -oE 'asserted in frame [0-9]+|failed assertion .* (in )?step [0-9]+' $$log | grep -oE '[0-9]+$$' | head -1); \
+	last=$$(grep -oE 'reached cover statement .* step [0-9]+' $$log | grep -oE '[0-9]+$$' | sort -n | tail -1); \
 	if [ "$$code" != 0 ]; then \
 	  echo "formal $$name: FAIL, $${result:-no status} after $$seconds s, see $$log"; \
 	  grep -E 'failed assertion|counterexample trace|asserted in frame' $$log | head -5 | sed 's/^/  /'; \
 	  exit 1; \
+	elif [ "$$result" = FAIL ] && [ -z "$$step" ]; then \
+	  echo "formal $$name: FAIL, reach event found but no step in $$log ($$seconds s)"; \
+	  exit 1; \
 	elif [ "$$result" = FAIL ]; then \
-	  echo "formal $$name: reached at step $${step:-?} ($$seconds s)"; \
+	  echo "formal $$name: reached at step $$step ($$seconds s)"; \
+	elif [ "$$mode" = cover ] && [ -z "$$last" ]; then \
+	  echo "formal $$name: FAIL, covers passed but no step in $$log ($$seconds s)"; \
+	  exit 1; \
+	elif [ "$$mode" = cover ]; then \
+	  echo "formal $$name: every cover reached, the last at step $$last ($$seconds s)"; \
 	elif [ "$$mode" = prove ]; then \
 	  echo "formal $$name: proved ($$seconds s)"; \
 	else \
