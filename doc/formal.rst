@@ -105,8 +105,8 @@ real ``dbl_perm``. It is read three times, with ``DBL_CFG_FORMAL``, with
 ``DBL_CFG_LAYOUT`` and with neither define for the full size. The unit
 presents two candidates, the queue head (``o_draw_*``) and the word behind
 it (``o_draw_next_*``), and property 4 is asserted for both. The harness also
-asserts three invariants that the induction needs, because the unit's own
-checks are compiled out. The queue fill never exceeds four words
+asserts three invariants that the induction needs, two of which the unit
+checks itself only in simulation. The queue fill never exceeds four words
 (``a_gen_fill``), every queued rank is below its region count for every
 count from 1 to 16 (``a_rank_range``), and the registered region counts and
 counts of set bits below each region agree with the registered bitmaps
@@ -158,12 +158,12 @@ so an address and domain always map to the same two sets. The generator of
 eight free words that repeat.
 
 Memories narrower than 200 bits are mapped to flip-flops after ``prep``
-(``memory_map``) in the slice and tag stage runs. Without this, the pending list of
-``dbl_tag``, written on ``fire`` and read back into ``fire``, appears to the
-SMT back end as a combinational loop through the memory cell. The
-``abc bmc3`` runs of ``dbl_formal.sby`` (task tag ``aig``) map every memory,
-so that a counterexample names the initial words of the wide RAMs and can be
-replayed.
+(``memory_map``) in the slice and tag stage runs. Without this, the pending
+list of ``dbl_tag``, written on ``fire`` and read back into ``fire``,
+appears to the SMT back end as a combinational loop through the memory cell.
+The ``abc bmc3`` runs of ``dbl_formal.sby`` (task tag ``aig``) map every
+memory, so that a counterexample names the initial words of the wide RAMs
+and can be replayed.
 
 2.2 Cut points of the data RAMs
 -------------------------------
@@ -358,17 +358,18 @@ a valid second word (``c_draw_next``). The tag stage harness covers a give-up
 4.1 Targets
 -----------
 
-``make formal`` runs the short set of ``FORMAL_RUNS`` in ``formal/formal.mk``,
-named the CI set there, and ``make formal-deep`` the longer runs of
-``FORMAL_DEEP_RUNS``. ``.ci/run`` runs neither target. Every run
-is a make target of its own (``formal-<file>_<task>``, for example
-``formal-part_cut_induct``), so ``make -j`` runs them side by side, and the
-output is written to ``$(BUILD)/formal``. A run passes only when sby meets
-the task's expectation, PASS, or FAIL for a witness task that expects the
-counterexample of its reach event. A FAIL, an undecided proof, an error, a
-missing status file or the time limit (``FORMAL_TIMEOUT``, 3,600 s per run)
-fails the target. A witness or cover run whose step cannot be read from its
-log fails too. A single run can be started from ``formal/``:
+``make formal`` runs the short set of ``FORMAL_RUNS`` in
+``formal/formal.mk``, named the CI set there, and ``make formal-deep`` the
+longer runs of ``FORMAL_DEEP_RUNS``. ``.ci/run`` runs neither target. Every
+run is a make target of its own, named after the file without its ``dbl_``
+prefix and the task (``formal-part_cut_induct``), so ``make -j`` runs them
+side by side, and the output is written to ``$(BUILD)/formal``. A run passes
+only when sby meets the task's expectation, PASS, or FAIL for a witness task
+that expects the counterexample of its reach event. A FAIL, an undecided
+proof, an error, a missing status file or the time limit
+(``FORMAL_TIMEOUT``, 3,600 s per run) fails the target. A witness or cover
+run whose step cannot be read from its log fails too. A single run can be
+started from ``formal/``:
 
 .. code-block:: sh
 
@@ -518,14 +519,14 @@ The induction step still fails in ``a_inv_tracker``. The ``invariants`` task
 shows that this invariant is false on this RTL, at step 18 of a trace from
 reset. A tracker leaves its wait for the read phase when its victim is
 resolved (``i_resolved_valid`` of ``dbl_mshr_wait``), while its install is
-still on the pending list with a busy entry. The fault lies in the invariant,
-not in the RTL, and no property of the requirements fails in that trace. It must allow
-a tracker whose victim is resolved and whose install's seq the mark has not
-yet passed, and that was not written. ``pdr`` (``abc pdr`` on properties 1 to
-4 without the invariants) ran 14 minutes without a result. Property 2 would
-further need invariants that place every tag in the set of its address under
-the index function and keep a second install of an address out while a
-tracker for it is active, and none was written.
+still on the pending list with a busy entry. The fault lies in the
+invariant, not in the RTL, and no property of the requirements fails in that
+trace. It must allow a tracker whose victim is resolved and whose install's
+seq the mark has not yet passed, and that was not written. ``pdr`` (``abc
+pdr`` on properties 1 to 4 without the invariants) ran 14 minutes without a
+result. Property 2 would further need invariants that place every tag in the
+set of its address under the index function and keep a second install of an
+address out while a tracker for it is active, and none was written.
 
 5.3 Partition property 4
 ------------------------
@@ -750,14 +751,14 @@ assertion of ``dbl_props``.
 The following was not run or not proved:
 
 * Properties 1 to 3 are bounded only. The induction fails in the stale
-  invariant ``a_inv_tracker``, property 2 lacks the invariants it needs, and ``abc pdr``
-  gave no result.
+  invariant ``a_inv_tracker``, property 2 lacks the invariants it needs, and
+  ``abc pdr`` gave no result.
 * The proof of property 4 on the slice's cut model was not reproduced by the
   last CI run, whose induction step was still open after 14 minutes.
 * Property 4 on the slice rests on ``a_conf_miss`` and ``a_scope_parts``,
   which are checked only to depth 20 and in simulation. Splits with an empty
-  partition and writes of ``PART_REGIONS`` under traffic are bounded only. An
-  install after a relocation was not reached by any trace, and the slice
+  partition and writes of ``PART_REGIONS`` under traffic are bounded only.
+  An install after a relocation was not reached by any trace, and the slice
   makes no relocation without a write of ``MODE``.
 * Property 5 is not proved for a loaded slice, and no slice pass covers a
   request on the R3 or R7 path. No run was made with M above 1. The tracker
