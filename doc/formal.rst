@@ -456,11 +456,14 @@ Run                  Result                                                     
 ``part_cut_induct``  No result. The base case passed, and the induction step was still open when the run was ended by a termination signal from outside the run.  906 s
 ===================  ===========================================================================================================================================  =====
 
-The target therefore failed. Earlier runs of the same set on this RTL took
-92 to 141 s for ``safety``, 125 to 181 s for the draw proofs and 5 to 6 s for
-``tag``, under a load of about 6 to 14. ``cut_induct`` proved property 4 in
-193 s in one run after the conflict engine fix, but that result was not
-reproduced by the run above.
+The target therefore failed. A second run of ``part_cut_induct`` alone was
+stopped after 771 s with the induction step still open, and so was a run of
+the same task on the RTL of the conflict engine fix with these run files,
+after 15 minutes. Earlier runs of the same set on this RTL took 92 to 141 s
+for ``safety``, 125 to 181 s for the draw proofs and 5 to 6 s for ``tag``,
+under a load of about 6 to 14. ``cut_induct`` proved property 4 in 193 s in
+one run after the conflict engine fix, but that result was not reproduced by
+the runs above.
 
 5.2 Store properties 1 to 3
 ---------------------------
