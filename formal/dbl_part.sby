@@ -39,6 +39,11 @@ reach: smtbmc bitwuzla
 ~free_bitmap: read_slang -f files.f --top dbl_formal_top -G PARTS=1 -G PARTITION_ONLY=1
 free_bitmap: read_slang -f files.f --top dbl_formal_top -G PARTS=0 -G PARTITION_ONLY=1
 # Units that cannot name the evicted entry are cut at the tag stage's ports
+# Covers of the other checkers would only grow the proofs
+cut_induct: chformal -cover -remove
+quiet_bmc: chformal -cover -remove
+free_bitmap: chformal -cover -remove
+bmc: chformal -cover -remove
 cut_induct: script cut.ys
 quiet_bmc: script cut.ys
 free_bitmap: script cut.ys
