@@ -33,8 +33,8 @@ unit: prep -top dbl_tag_bound_top
 memory_map t:$mem_v2 r:WIDTH<200 %i
 # Only the checks of the bound checker and the two cover points of the
 # replay and give-up paths are kept.
-slice: chformal -assert -remove dbl_formal_top/* dbl_formal_top/u_bound.* %d
-slice: chformal -cover -remove dbl_formal_top/* dbl_formal_top/u_bound.* %d dbl_formal_top/c_replay_primary %d dbl_formal_top/c_give_up %d
+slice: chformal -assert -remove dbl_formal_top/* dbl_formal_top/g_bound.u_bound.* %d
+slice: chformal -cover -remove dbl_formal_top/* dbl_formal_top/g_bound.u_bound.* %d dbl_formal_top/c_replay_primary %d dbl_formal_top/c_give_up %d
 
 [files]
 files.f

@@ -520,23 +520,27 @@ module dbl_formal_top
   // Response bound
   // ---------------------------------------------------------------------------
 
-  dbl_formal_bound #(
-    .ENABLE (MEM_LATENCY != 0),
-    .BOUND  (BOUND)
-  ) u_bound (
-    .i_clk        (i_clk),
-    .i_rst_n      (rst_n),
-    .i_watch_id   (watch_id_r),
-    .i_req_done   (req_done),
-    .i_req_id     (req_id_r),
-    .i_rsp_done   (rsp_valid && rsp_ready && rsp_last),
-    .i_rsp_id     (rsp_id),
-    .i_trk_active (u_dut.u_mshr.u_trk.active_r),
-    .i_dec_valid  (u_dut.u_tag.dec_valid_nxt),
-    .i_dec        (u_dut.u_tag.dec_nxt),
-    .i_give_up    (u_dut.u_tag.fire && u_dut.u_tag.give_up),
-    .i_give_up_id (u_dut.u_tag.d_req_r.id)
-  );
+  // Only the bound runs carry the watch logic. Its free state alone kept the
+  // induction of the partition proof from closing.
+  if (MEM_LATENCY != 0) begin : g_bound
+    dbl_formal_bound #(
+      .ENABLE (MEM_LATENCY != 0),
+      .BOUND  (BOUND)
+    ) u_bound (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_watch_id   (watch_id_r),
+      .i_req_done   (req_done),
+      .i_req_id     (req_id_r),
+      .i_rsp_done   (rsp_valid && rsp_ready && rsp_last),
+      .i_rsp_id     (rsp_id),
+      .i_trk_active (u_dut.u_mshr.u_trk.active_r),
+      .i_dec_valid  (u_dut.u_tag.dec_valid_nxt),
+      .i_dec        (u_dut.u_tag.dec_nxt),
+      .i_give_up    (u_dut.u_tag.fire && u_dut.u_tag.give_up),
+      .i_give_up_id (u_dut.u_tag.d_req_r.id)
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Induction invariants
