@@ -32,8 +32,10 @@ unit, the install engine or the trackers breaks their elaboration.
 ``dbl_formal_top`` holds ``dbl_top``, a memory model, a register script and
 two checker modules. ``dbl_formal_part`` (``formal/dbl_formal_part.sv``,
 instance ``u_part``) holds property 4 and its invariants, and
-``dbl_formal_bound`` (``formal/dbl_formal_bound.sv``, instance ``u_bound``)
-holds property 5. The harness drives the ports as given in the table below.
+``dbl_formal_bound`` (``formal/dbl_formal_bound.sv``, instance
+``g_bound.u_bound``) holds property 5. The bound checker is present only when
+``MEM_LATENCY`` is set, because its free state alone kept the induction of
+``cut_induct`` open for more than 15 minutes, against 140 s without it. The harness drives the ports as given in the table below.
 
 ==========  =======================================================================================================================================================================================================
 Port group  Drive
@@ -360,7 +362,7 @@ a valid second word (``c_draw_next``). The tag stage harness covers a give-up
 
 ``make formal`` runs the short set of ``FORMAL_RUNS`` in
 ``formal/formal.mk``, named the CI set there, and ``make formal-deep`` the
-longer runs of ``FORMAL_DEEP_RUNS``. ``.ci/run`` runs neither target. Every
+longer runs of ``FORMAL_DEEP_RUNS``. ``.ci/run`` runs ``make formal``. Every
 run is a make target of its own, named after the file without its ``dbl_``
 prefix and the task (``formal-part_cut_induct``), so ``make -j`` runs them
 side by side, and the output is written to ``$(BUILD)/formal``. A run passes
@@ -439,31 +441,27 @@ step 12 on (``skip``).
 5.1 CI set
 ----------
 
-The CI set was last run with ``make -j2 formal BUILD=build/fdoc`` on this
-RTL, two runs at a time on the shared 8-thread machine, under a one-minute
-load of 2.5 to 7.5 as read with ``uptime`` every 20 s. The table below gives
-its lines. The times are wall-clock times and include the model build, which
-is most of the time of a run on ``abc`` up to depth 28.
+The CI set was last run with ``make -j6 formal`` on this RTL and harness,
+six runs side by side on the shared 8-thread machine, under a one-minute
+load of 2 to 4. The whole target took about 2.5 minutes. The table below
+gives its lines. The times are wall-clock times and include the model build,
+which is most of the time of a run on ``abc`` up to depth 28.
 
-===================  ===========================================================================================================================================  =====
-Run                  Result                                                                                                                                       Time
-===================  ===========================================================================================================================================  =====
-``draw_layout``      Proved                                                                                                                                       123 s
-``draw_formal``      Proved                                                                                                                                       124 s
-``formal_safety``    Bounded, depth 28, no counterexample                                                                                                         120 s
-``bound_tag``        Proved                                                                                                                                       4 s
-``draw_full``        Proved                                                                                                                                       138 s
-``part_cut_induct``  No result. The base case passed, and the induction step was still open when the run was ended by a termination signal from outside the run.  906 s
-===================  ===========================================================================================================================================  =====
+===================  ====================================  =====
+Run                  Result                                Time
+===================  ====================================  =====
+``bound_tag``        Proved                                5 s
+``draw_full``        Proved                                105 s
+``formal_safety``    Bounded, depth 28, no counterexample  125 s
+``part_cut_induct``  Proved                                140 s
+``draw_formal``      Proved                                143 s
+``draw_layout``      Proved                                147 s
+===================  ====================================  =====
 
-The target therefore failed. A second run of ``part_cut_induct`` alone was
-stopped after 771 s with the induction step still open, and so was a run of
-the same task on the RTL of the conflict engine fix with these run files,
-after 15 minutes. Earlier runs of the same set on this RTL took 92 to 141 s
-for ``safety``, 125 to 181 s for the draw proofs and 5 to 6 s for ``tag``,
-under a load of about 6 to 14. ``cut_induct`` proved property 4 in 193 s in
-one run after the conflict engine fix, but that result was not reproduced by
-the runs above.
+Before the bound checker was limited to the bound runs, the induction step
+of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes. Earlier
+runs of the same set took 92 to 141 s for ``safety``, 125 to 181 s for the
+draw proofs and 4 to 6 s for ``tag``, under a load of about 6 to 14.
 
 5.2 Store properties 1 to 3
 ---------------------------
@@ -572,7 +570,7 @@ made under a load of about 10 to 14.
 Task                                                  Result                                                                                                                                                   Time
 ====================================================  =======================================================================================================================================================  ============
 ``formal``, ``layout``, ``full`` of ``dbl_draw.sby``  Proved                                                                                                                                                   125 to 181 s
-``cut_induct``                                        Proved in one run, not reproduced (section 5.1)                                                                                                          193 s
+``cut_induct``                                        Proved                                                                                                                                                   140 to 193 s
 ``bmc``                                               No counterexample at depth 20                                                                                                                            243 s
 ``quiet_bmc``                                         No counterexample at depth 14                                                                                                                            222 s
 ``free_bitmap``                                       No counterexample from step 12 to depth 18                                                                                                               264 s
@@ -670,7 +668,7 @@ No.  Status
 1    Bounded on the slice, depth 34 (``deep``) and 28 in the CI set (``safety``), past the first hit and the first eviction of a valid entry. No counterexample. Not proved.
 2    Bounded as property 1. No counterexample. Not proved.
 3    Bounded as property 1. No counterexample. Hits are reachable from step 24 and replayed hits by step 30.
-4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind in one run (193 s), under the register script with both partitions owning regions and the unproved assumptions ``a_conf_miss`` and ``a_scope_parts``. The last CI run did not reproduce the proof. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
+4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind (``part_cut_induct``, CI set), under the register script with both partitions owning regions and the unproved assumptions ``a_conf_miss`` and ``a_scope_parts``. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
 5    Redraw and replay terms proved on the tag stage. Bounded on the slice at M = 1 for the first request only (``BOUND`` = 24, depth 33). The derived bound is not proved.
 ===  ============================================================================================================================================================================================================================================================================================================================================================================================================================================================
 
@@ -756,8 +754,6 @@ The following was not run or not proved:
 * Properties 1 to 3 are bounded only. The induction fails in the stale
   invariant ``a_inv_tracker``, property 2 lacks the invariants it needs, and
   ``abc pdr`` gave no result.
-* The proof of property 4 on the slice's cut model was not reproduced by the
-  last CI run, whose induction step was still open after 14 minutes.
 * Property 4 on the slice rests on ``a_conf_miss`` and ``a_scope_parts``,
   which are checked only to depth 20 and in simulation. Splits with an empty
   partition and writes of ``PART_REGIONS`` under traffic are bounded only.

@@ -27,8 +27,8 @@ borders. Slack is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 309,852 cells and 466 macros. Its worst slack is
--127 ps. The table below gives the figures of each unit from ``make synth``.
+The full-size build has 310,184 cells and 466 macros. Its worst slack is
+-0.8 ps. The table below gives the figures of each unit from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -41,49 +41,49 @@ The full-size build has 309,852 cells and 466 macros. Its worst slack is
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 47,723
+     - 47,700
      - 7,782
      - 10 fakeregfile_64x64
-     - -8
-     - ``u_ingress.u_arb.room_one_r``
+     - -1
+     - ``u_ingress.u_credit.quota_self_r[15]``
    * - ``u_idx``
-     - 5,165
+     - 5,042
      - 998
      - none
-     - 378
-     - ``u_idx.g_skew[1].u_perm.stage1_r[23]``
+     - 374
+     - ``u_idx.g_skew[0].u_perm.stage1_r[13]``
    * - ``u_tag``
-     - 46,761
-     - 3,217
+     - 46,421
+     - 3,234
      - 48 fakeram7_2048x39
-     - 155
-     - ``u_tag.draw_part_r[3]``
+     - 128
+     - ``u_tag.d_hit_r``
    * - ``u_repl``
-     - 19,156
+     - 18,990
      - 3,553
      - 130 fakeregfile_128x64
-     - 65
-     - ``u_repl.g_bank[1].u_meta.g_macro.g_row[1].g_col[0].g_128x64.u_macro.ren_in``
+     - 442
+     - ``u_repl.g_bank[3].u_meta.g_macro.g_row[6].g_col[0].g_128x64.u_macro.ren_in``
    * - ``u_mshr``
-     - 72,726
-     - 8,572
+     - 72,720
+     - 8,636
      - 7 fakeregfile_32x46
-     - -127
-     - ``u_mshr.u_trk.u_chain.link_r[29][3]``
+     - 263
+     - ``u_mshr.u_trk.u_chain.cursor_r[29][1]``
    * - ``u_data``
-     - 93,632
+     - 94,302
      - 11,016
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 49
-     - ``u_data.g_bank[0].g_half[0].u_ram.g_macro.g_row[6].g_col[0].g_256x256.u_macro.addr_in[7]``
+     - 425
+     - ``u_data.g_bank[1].g_half[1].u_ram.g_macro.g_row[1].g_col[0].g_256x256.u_macro.addr_in[3]``
    * - ``u_csr``
-     - 10,880
-     - 2,397
+     - 10,922
+     - 2,413
      - none
-     - 322
-     - ``u_csr.u_walk.scan_r[4]``
+     - 593
+     - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 13,809
+     - 14,087
      - 
      - 
      - 
@@ -92,8 +92,8 @@ The full-size build has 309,852 cells and 466 macros. Its worst slack is
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 242,623 cells and 78 macros. Its worst slack is
-+26 ps.
+The 128 KB build has 241,236 cells and 78 macros. Its worst slack is
+-36 ps.
 The table below gives the figures of each unit from ``make synth-layout``.
 
 .. list-table::
@@ -107,49 +107,49 @@ The table below gives the figures of each unit from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 47,271
+     - 47,278
      - 7,782
      - 10 fakeregfile_64x64
-     - 26
-     - ``u_ingress.u_arb.room_one_r``
+     - -36
+     - ``u_ingress.u_credit.quota_self_r[0]``
    * - ``u_idx``
-     - 4,872
+     - 4,864
      - 966
      - none
-     - 434
-     - ``u_idx.g_skew[0].u_perm.stage1_r[41]``
+     - 373
+     - ``u_idx.g_skew[1].u_perm.stage1_r[9]``
    * - ``u_tag``
-     - 36,365
-     - 2,881
+     - 36,443
+     - 2,898
      - 24 fakeram7_128x64
-     - 236
+     - 74
      - ``u_tag.d_hit_r``
    * - ``u_repl``
-     - 13,797
+     - 13,633
      - 3,345
      - 6 fakeregfile_128x64
-     - 371
+     - 287
      - ``u_repl.u_draw.gen_count_r[41]``
    * - ``u_mshr``
-     - 72,116
-     - 8,439
+     - 71,910
+     - 8,500
      - 7 fakeregfile_32x46
-     - 191
-     - ``u_mshr.u_trk.u_wait.wbb_dep_r[18][4]``
+     - 178
+     - ``u_mshr.u_trk.u_chain.cursor_r[17][3]``
    * - ``u_data``
-     - 43,962
+     - 42,724
      - 10,960
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 506
-     - ``u_data.u_rsp.out_data_r[226]``
+     - 472
+     - ``u_data.g_bank[0].g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.ce_in``
    * - ``u_csr``
-     - 10,910
-     - 2,393
+     - 10,983
+     - 2,409
      - none
-     - 726
+     - 658
      - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 13,330
+     - 13,401
      - 
      - 
      - 
@@ -245,12 +245,8 @@ candidate entries against the entries the 32 trackers hold.
 6. Failing Paths
 ================
 
-The two-stage tag decision (design description, section 4) removed the path
-from the tag stage's late decision into the tracker retirement state, which
-missed the clock by 242 ps at full size and 139 ps at 128 KB. The tag stage
-now has +9 ps at full size, where its worst path ends at a tag RAM's row
-register, and +182 ps at 128 KB. The table below lists the paths that still
-miss the clock in the final runs of this release.
+The table below lists the paths that miss the clock in the final runs of
+this release, and the paths that missed it in the previous one.
 
 .. list-table::
    :header-rows: 1
@@ -259,21 +255,27 @@ miss the clock in the final runs of this release.
    * - Path
      - Slack (full, 128 KB)
      - Cause and state
-   * - ``u_mshr.r_trk_r`` to ``u_mshr.u_trk.u_chain.link_r``
-     - -127, +191
-     - The path starts at the registered tracker index of the read-beat
-       path and ends at the chain links. It was not analysed in this
-       release. The earlier
-       worst path, a tracker's phase through the write-back buffer's
-       new-entry report into ``u_mshr.u_trk.u_wait.wbb_dep_r``, was at
-       -95 ps in the previous release. The tracker logic of ``dbl_mshr``
-       has moved between +12 ps and -285 ps at full size with changes
-       outside it, because the netlist's buffering differs from run to
-       run. It was not changed in this release.
+   * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
+     - -0.8, -36
+     - The tracker quota of each partition compares the free trackers with
+       the sum over all partitions of their unmet minimums, which is formed
+       from the held counts in the same cycle. It became the worst path
+       when the arbiter's search start was changed to stop starving a
+       partition without a minimum. A reserve sum kept up to date by
+       increments would remove the adder tree, and it is not built.
+   * - ``u_mshr.r_trk_r`` to ``u_mshr.u_trk.u_chain.cursor_r``
+     - +263, +178
+     - Missed by 127 ps in the previous release. The partial write's own
+       link is now written from the registered tracker index in every cycle
+       its read beat is presented, so the beat handshake no longer reaches
+       the links. One run of the same RTL before the arbiter change gave
+       -83 ps here, so the margin of this path varies with the netlist's
+       buffering.
    * - ``u_ingress.u_arb.room_one_r``
-     - -8, +26
-     - The response-room check of the arbiter, with the walker's slots and
-       holds added to its grant conditions in this release.
+     - met
+     - Missed by 8 ps in the previous release. The room flags are formed
+       for no grant, a one-beat grant and a two-beat grant, and the late
+       grant selects among them.
 
 7. Size for Layout
 ==================
