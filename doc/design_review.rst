@@ -146,7 +146,7 @@ The table below lists the findings.
      - medium
      - Admission of the partition pauses until the trackers that hold the
        region's entries drain (interface specification, section 8.4).
-     - not built: ``walker_hot_line``
+     - ``walker_hot_line``
    * - P1
      - A decision that stalls through a maintenance cycle keeps tag data older
        than that cycle's writes, while the pending entry covering them
