@@ -335,9 +335,10 @@ bits, so bit ``i`` of the result is bit ``(i - n) mod 42`` of ``v``, and
 
 The round key of round ``r`` (0 to 5) is::
 
-   RK[r] = rotl(K[41:0], 7*r) ^ rotl(KH, 13*r) ^ rotl(TS, 5*r) ^ RC[r]
+   RK[r] = rotl(K[41:0], 7*r) ^ rotl(KH, 13*r) ^ rotl(TS, 5*r) ^ RC[r]   (r even)
+   RK[r] = rotl(K[41:0], 7*r) ^ rotl(TS, 5*r) ^ RC[r]                    (r odd)
 
-with the round constants below.
+with the round constants below. ``KH`` enters rounds 0, 2 and 4 only.
 
 =====  ================
 Round  RC (hexadecimal)
@@ -368,12 +369,12 @@ Out    1  0  3  4  2  6  7  5
 The set index of line address ``A`` for domain ``D`` in skew ``s`` is
 ``P(K_s, D, A)[SET_W-1:0]``, where ``K_0`` and ``K_1`` are the active skew keys.
 
-Keys that differ by ``0x5555555555555555``, ``0xAAAAAAAAAAAAAAAA`` or
-``0xFFFFFFFFFFFFFFFF`` give the same function, because these differences
-cancel between ``K[41:0]`` and ``KH`` in every round key. A key therefore has
-62 effective bits. Software must not load two skew keys, or a skew key and
-the generator key, that differ by one of these values, or the two functions
-are identical.
+The part of the six round keys that depends on the key is a linear map of
+the 64 key bits over GF(2) with rank 64, so two different keys never give the
+same six round keys. In a schedule that adds ``KH`` in every round, keys that
+differ by ``0x5555555555555555``, ``0xAAAAAAAAAAAAAAAA`` or
+``0xFFFFFFFFFFFFFFFF`` would give the same round keys, because their low and
+high words cancel in every round.
 
 5.2 Generator
 -------------

@@ -69,6 +69,7 @@ module dbl_perm
     localparam int unsigned ROT_TWEAK  = (PERM_ROT_TWEAK * r) % ADDR_W;
 
     addr_t round_in;
+    addr_t key_mix;
     addr_t spread;
     addr_t round_key;
     addr_t round_out;
@@ -81,9 +82,17 @@ module dbl_perm
       assign round_in = g_round[r-1].round_out;
     end
 
+    // The high key word enters the even rounds only. Taken in every round,
+    // its rotations cancel those of the low word for keys that differ by a
+    // pattern of period two, and such keys would give the same function.
+    if (r % 2 == 0) begin : g_key_high
+      assign key_mix = rotl(key_low, ROT_KEY_LO) ^ rotl(key_high, ROT_KEY_HI);
+    end else begin : g_key_low
+      assign key_mix = rotl(key_low, ROT_KEY_LO);
+    end
+
     assign spread    = (r < STAGE_ROUNDS) ? spread0 : spread1;
-    assign round_key = rotl(key_low, ROT_KEY_LO) ^ rotl(key_high, ROT_KEY_HI)
-                     ^ rotl(spread, ROT_TWEAK) ^ PERM_RC[r];
+    assign round_key = key_mix ^ rotl(spread, ROT_TWEAK) ^ PERM_RC[r];
     assign round_out = linear_layer(sbox_layer(round_in ^ round_key));
   end
 
