@@ -34,13 +34,15 @@ Data entries (64 B)    32,768       2,048           16
 Entries per region     2,048        128             1
 Sets per skew          2,048        128             4
 Ways per skew          12           12              3
+Miss entries           40           40              6
 Trackers               32           32              4
 Write-back entries     16           16              2
 Request pool slots     64           64              8
 =====================  ===========  ==============  ==============
 
-In the rest of this document ``SETS``, ``WAYS``, ``ENTRIES``, ``TRACKERS``,
-``WBB_ENTRIES`` and ``POOL_SLOTS`` stand for the figures of the build.
+In the rest of this document ``SETS``, ``WAYS``, ``ENTRIES``,
+``MISS_ENTRIES``, ``TRACKERS``, ``WBB_ENTRIES`` and ``POOL_SLOTS`` stand for
+the figures of the build.
 ``SET_W``, ``WAY_W`` and ``FPTR_W`` are the base-2 logarithms of ``SETS``,
 ``WAYS`` rounded up and ``ENTRIES``. ``OFFSET_W`` is ``FPTR_W - 4``.
 
@@ -149,6 +151,11 @@ i_axi_rdata     in         256    Read data
 i_axi_rresp     in         2      Read response
 i_axi_rlast     in         1      Last beat of the burst
 ==============  =========  =====  ==========================================
+
+A read's ARID is the tracker that it holds from its AR handshake to its last
+R beat (section 8.2), so at most ``TRACKERS`` reads are outstanding and an ID
+is used again at the earliest in the cycle after the last R beat of its
+previous read. A write's AWID is its write-back entry (section 8.5).
 
 Write data of a burst follows the order of the write addresses. Read data of
 different IDs may interleave, and the beats of one ID arrive in order.
@@ -394,7 +401,9 @@ outputs, one each and in this order for one request:
 An install that follows a successful relocation does not use its tie-break
 bit. A conflict choice replaces the install's output, so one request consumes
 either items 1 to 3 or items 1 and 4. No other event, and no request that
-does not install, consumes an output. A serialized test can therefore
+does not install, consumes an output. A decision that waits for a write-back
+entry (section 8.5) consumes nothing, and the request's outputs are consumed
+when it is decided again. A serialized test can therefore
 predict every placement, relocation and victim.
 
 5.3 Install location
@@ -425,7 +434,7 @@ regions set, ``n`` from 1 to 16) picks::
    entry  = region * 2^OFFSET_W + offset
 
 At the formal size ``OFFSET_W`` is zero and the entry is the region. The drawn
-entry is locked when an active tracker holds it (section 5.5). A locked draw
+entry is locked when an active miss entry holds it (section 5.5). A locked draw
 is redrawn from the next output. After four locked draws in a row the request
 is served uncached. The drawn entry's current line, if any, is evicted and
 written back when dirty.
@@ -433,7 +442,8 @@ written back when dirty.
 5.5 Held entries
 ----------------
 
-A tracker that installs holds the entry it drew until it retires. A Read or
+A miss entry (section 8.2) that installs holds the data entry it drew until
+it retires. A Read or
 partial Write primary retires after its memory read and its waiters have
 completed. A full-line Write or Stash retires once its data is written. A
 Clean-Invalidate holds the entry of the line it removes until its response.
@@ -461,7 +471,7 @@ Two kinds of candidate tags are drawn from in a conflict. Both are valid, not
 busy (section 5.3) and in a usable way of one of the two sets, and they are
 numbered from 0 in the order skew 0 way 0 to way ``USABLE_WAYS - 1``, then
 skew 1 in the same order. A conflict candidate must also hold an entry in the
-installing partition's regions that no tracker holds (section 5.5). A
+installing partition's regions that no miss entry holds (section 5.5). A
 relocation candidate has no further condition. A pick from ``n`` candidates
 with output ``G`` takes candidate ``(G[16:1] * n) >> 16``.
 
@@ -556,9 +566,11 @@ While ``STATUS.SHADOW_COMMITTED`` is clear, the refresh waits and sets
 steps in order:
 
 1. Admission of new requests stops. Requests keep being accepted into the
-   pool while it has room, and they wait in their queues.
-2. Every admitted request is decided, and every tracker retires, including
-   the replays of its waiters.
+   pool while it has room, and they wait in their queues. Replays and the
+   walker's operations are still admitted within their partitions' turns.
+2. Every admitted request is decided, and every miss entry retires,
+   including the replays of its waiters and of requests that waited for a
+   write-back entry.
 3. The region walker cleans and invalidates every valid entry of all 16
    regions (section 8.4), with ``STATUS.WALK_BUSY`` set.
 4. The write-back buffer empties, every write having its B response.
@@ -661,7 +673,7 @@ IRQ_STATUS/ENABLE   2      MALFORMED         0         A malformed request was r
 IRQ_STATUS/ENABLE   3      KEY_REQUEST       0         A refresh waits for a committed key set
 PART_REGIONS[p]     15:0   REGIONS           note 1    Regions owned by partition p
 PART_WEIGHT[p]      3:0    WEIGHT            1         Grants per round, 1 to 15
-PART_MIN[p]         5:0    MIN               0         Trackers reserved for partition p
+PART_MIN[p]         5:0    MIN               0         Trackers and miss entries reserved, section 8.2
 PART_MAX[p]         5:0    MAX               TRACKERS  Trackers partition p may hold, 1 to TRACKERS
 DOMAIN_PART[d]      3:0    PARTITION         0         Partition of domain d
 ==================  =====  ================  ========  ============================================
@@ -690,12 +702,14 @@ Every accepted request takes a pool slot and joins the queue of its domain's
 partition, as ``DOMAIN_PART`` gives it when the first beat is accepted.
 Admission grants one request a cycle by weighted round-robin over the
 partitions whose queue head may be admitted. In each round a partition
-receives up to ``WEIGHT`` grants. Replays of waiting requests are admitted
-ahead of new requests.
+receives up to ``WEIGHT`` grants. Within a partition's grant, its replays
+(section 8.2) and the walker's operations charged to it (section 8.4) are
+taken ahead of its new requests. Each takes one of the partition's grants, so
+one partition's replays never take another partition's share.
 
-The search of each round starts after the partition last granted a tracker
-that no minimum reserves, and a grant that takes a tracker reserved by its
-partition's minimum does not move it. While every tracker is in use, the
+The search of each round starts after the partition last granted a miss
+entry that no minimum reserves, and a grant that takes a miss entry reserved
+by its partition's minimum does not move it. While every miss entry is in use, the
 queue head of partition ``p`` is therefore admitted within
 ``PARTITIONS`` plus the sum of ``WEIGHT[q]`` over the other partitions of
 unreserved grants, provided ``p`` is below its maximum, is not paused by a
@@ -705,21 +719,39 @@ A queue head waits while an older request to the same line address has not
 yet been admitted, so a domain moved to another partition never overtakes its
 own older requests.
 
-8.2 Tracker quota
------------------
+8.2 Miss entries and trackers
+-----------------------------
 
-Each admitted request holds one tracker credit until its decision, and a
-request that misses turns its credit into a tracker. Partition ``p`` holds
-``H[p]`` credits and trackers together. It may take a credit while
-``H[p] < MAX[p]`` and either ``H[p] < MIN[p]`` or the free trackers exceed the
-sum over all partitions of ``max(MIN[q] - H[q], 0)``. Because the minimums sum
-to at most ``TRACKERS - 1``, one shared tracker always remains.
+Every admitted request takes a miss entry. A hit gives it back at its
+decision. A miss keeps it while the request is served and while later
+requests to its line address wait behind it, and every later request to that
+address joins it, whatever its domain. Waiting requests replay in request
+order once the request ahead of them has been answered. Partition ``p`` holds
+``E[p]`` miss entries. It may take one while
+``E[p] < MAX[p] + MISS_ENTRIES - TRACKERS`` and either ``E[p] < MIN[p]`` or
+the free miss entries exceed the sum over all partitions of
+``max(MIN[q] - E[q], 0)``. A miss entry freed in cycle ``t`` can be taken by
+an admission in cycle ``t + 2``.
+
+A miss entry that reads memory (an installing or uncached Read, and a partial
+Write or Stash that misses) binds a tracker when its AR is issued and frees
+it with the last R beat, and the tracker index is the ARID. Full-line Writes
+and Stashes, uncached Writes and Stashes, and Clean-Invalidates take no
+tracker. Partition ``p`` holds ``T[p]`` trackers. A read of ``p`` may take a
+tracker while ``T[p] < MAX[p]`` and either ``T[p] < MIN[p]`` or the free
+trackers exceed the sum over all partitions of ``max(MIN[q] - T[q], 0)``.
+A freed tracker goes to the read, among those the rule allows, whose request
+was decided first. Because the minimums sum to at most ``TRACKERS - 1``, one
+shared tracker and one shared miss entry always remain.
+
+A read that may take a tracker and whose memory order allows it (section
+4.2) presents its AR within two cycles of its decision.
 
 8.3 Response room
 -----------------
 
 Each admitted request reserves room for all its response beats and keeps it
-until its last beat leaves the port. The slice holds ``2 * TRACKERS + 32``
+until its last beat leaves the port. The slice holds ``2 * MISS_ENTRIES + 32``
 beats of room. A request waits in its queue while its room is not available,
 so a slow response port stalls admission but never a request in flight.
 
@@ -730,7 +762,7 @@ A write of ``PART_REGIONS[p]`` that clears a set bit removes that region from
 partition ``p``. From the cycle after the write's access phase, no victim draw
 or conflict choice of ``p`` uses the region. The region is then walked:
 
-1. Admission of new requests of ``p`` pauses until no tracker holds an entry
+1. Admission of new requests of ``p`` pauses until no miss entry holds an entry
    of the region (section 5.5).
 2. For every valid entry of the region, in ascending entry order, the walker
    reads the line's address and domain from its tag and issues a
@@ -742,9 +774,10 @@ The walker's Clean-Invalidates act exactly as section 3.5 states, writing a
 dirty line back, but they are never answered on the response port. They are
 counted as requests (``CNT_HITS`` or ``CNT_MISSES``, and ``CNT_WRITEBACKS``
 for a dirty line). They take one of the pool slots kept for the walker and
-enter ahead of new requests, as replays do. Each takes one tracker credit of
-the partition its domain maps to, under no maximum, and only while the free
-trackers exceed the sum of every partition's unused minimum (section 8.2).
+enter ahead of their partition's new requests, as replays do. Each takes one
+miss entry of the partition its domain maps to, under no maximum, and only
+while the free miss entries exceed the sum of every partition's unused
+minimum (section 8.2).
 While it waits for that credit, only partitions below their minimum are
 granted. A line of the
 region that a request hits before the walker reaches it hits normally. When
@@ -760,6 +793,33 @@ starts covers all 16 regions, owned or not (section 6.4).
 
 Regions are walked only after ``STATUS.CLEAR_DONE`` is set. A region removed
 before that is walked after it.
+
+8.5 Write-back entries
+----------------------
+
+The write-back buffer holds ``WBB_ENTRIES`` entries, and every AXI write comes
+from one of them. A decision that can queue a write reserves an entry first:
+an install (a conflict choice included) before its victim draw, a
+Clean-Invalidate hit, an uncached Write or Stash, and a walker operation
+that hits. An entry that turns out not to be needed, for a clean victim or a
+clean line, is given back. A reserved entry is taken by the write it was
+reserved for and is never refused.
+
+When no entry is free, the request keeps its miss entry and waits without
+being decided further. That decision consumes no generator output, writes no
+tag or metadata and queues no write, and the request is counted only once
+(section 7). A freed entry goes to a waiting walker operation first and
+otherwise to the waiting request that was decided first. That request then
+replays within its partition's turns with the entry reserved and is decided
+again. Requests to its line address that arrive meanwhile wait behind it as
+section 8.2 gives. A full buffer therefore delays only the requests that need
+an entry, and never the decisions of others.
+
+A request that waits for an entry, with ``N`` walker operations and requests
+decided before it also waiting, gets an entry within
+``(1 + floor(N / WBB_ENTRIES)) * (T_w + 16)`` cycles of its decision, where
+``T_w`` is the write round trip of section 10, provided memory answers every
+write. ``N`` is below ``MISS_ENTRIES + 4``.
 
 9. Errors
 =========
@@ -779,7 +839,10 @@ The table below gives the outcome of each error.
        MEM_READ_ERR is raised.
    * - Error response on a write-back
      - Counted, MEM_WRITE_ERR raised and the address captured. Every request
-       waiting for that write is answered MEM_ERR.
+       waiting for that write is answered MEM_ERR. A miss that has installed
+       its line and waits for that write before it reads memory is failed as
+       on a read error: its line is not installed, its tag and data entry are
+       released, and it and its waiters are answered MEM_ERR.
    * - Error response on an uncached write
      - The request is answered MEM_ERR. MEM_WRITE_ERR is raised.
    * - Malformed request
@@ -798,15 +861,20 @@ A stream of Read misses is carried at the rate of the response port, 0.5 lines
 per cycle, while memory returns the first R beat of each read 60 cycles
 (150 ns) after its AR handshake.
 
-When every install evicts a dirty line, each miss holds one of the
+When every install evicts a dirty line, each miss needs one of the
 ``WBB_ENTRIES`` write-back entries until the write of its victim is answered.
 The write round trip ``T_w`` is counted from the AW handshake to the B
-handshake. An entry is held for at most four cycles beyond it: two to copy the
-victim's beats in, one to present the AW and one to free the entry after the
-B. The all-dirty stream is therefore carried at ``WBB_ENTRIES / (T_w + 4)``
-lines per cycle or more. With a write latency of 60 cycles, counted by the
-memory from the last W beat, the B handshake follows the AW handshake by 65
-cycles, and the rate is 16 / 69 = 0.232 lines per cycle.
+handshake. With the buffer full, an entry is handed at its B response to the
+oldest waiting miss, which replays through admission and its decision before
+its victim's beats are copied in, so an entry is held for at most 16 cycles
+beyond ``T_w``: one to hand it over, up to four to re-enter admission, five
+through the index, tag read, compare and decision stages, two for the
+victim's metadata, two to copy the beats, one to present the AW and one to
+free the entry after the B. The all-dirty stream is therefore carried at
+``WBB_ENTRIES / (T_w + 16)`` lines per cycle or more. With a write latency of
+60 cycles, counted by the memory from the last W beat, the B handshake
+follows the AW handshake by 65 cycles, and the rate is 16 / 81 = 0.198 lines
+per cycle.
 
 The table below gives the figures. Stream rates are counted in steady state,
 from the 100th response to the 100th before the last.
@@ -816,6 +884,6 @@ Figure                     Condition                            Value
 =========================  ===================================  ====================
 Read-hit latency           Unloaded                             10 cycles
 Read-miss stream           60 cycles from AR to first R beat    0.5 lines per cycle
-All-dirty miss stream      ``T_w`` = 65 cycles                  0.232 lines per cycle
+All-dirty miss stream      ``T_w`` = 65 cycles                  0.198 lines per cycle
 =========================  ===================================  ====================
 
