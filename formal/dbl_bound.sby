@@ -52,8 +52,12 @@ rtl/dbl_idx.sv          ../rtl/dbl_idx.sv
 rtl/dbl_tag_ram.sv      ../rtl/dbl_tag_ram.sv
 rtl/dbl_tag_cmp.sv      ../rtl/dbl_tag_cmp.sv
 rtl/dbl_tag_conf.sv     ../rtl/dbl_tag_conf.sv
+rtl/dbl_tag_dec.sv      ../rtl/dbl_tag_dec.sv
 rtl/dbl_tag.sv          ../rtl/dbl_tag.sv
 rtl/dbl_repl_draw.sv    ../rtl/dbl_repl_draw.sv
+rtl/dbl_repl_meta.sv    ../rtl/dbl_repl_meta.sv
+rtl/dbl_repl_count.sv   ../rtl/dbl_repl_count.sv
+rtl/dbl_repl_exec.sv    ../rtl/dbl_repl_exec.sv
 rtl/dbl_repl.sv         ../rtl/dbl_repl.sv
 rtl/dbl_mshr_chain.sv   ../rtl/dbl_mshr_chain.sv
 rtl/dbl_mshr_wait.sv    ../rtl/dbl_mshr_wait.sv

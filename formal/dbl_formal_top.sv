@@ -395,7 +395,7 @@ module dbl_formal_top
   // Four metadata banks of four entries per word
   for (genvar e = 0; e < ENTRIES; e++) begin : g_meta
     assign meta_at[e] = meta_t'(
-        u_dut.u_repl.g_bank[e%4].u_meta.g_array.mem_r[0][(e/4)*$bits(meta_t)+:$bits(meta_t)]);
+        u_dut.u_repl.u_meta.g_bank[e%4].u_ram.g_array.mem_r[0][(e/4)*$bits(meta_t)+:$bits(meta_t)]);
   end
 
   // An entry is busy while the pending list of the tag stage holds it as the
@@ -409,7 +409,7 @@ module dbl_formal_top
     end
   end
 
-  assign stores_live = started_r && u_dut.u_tag.clear_done && u_dut.u_repl.clear_done_r;
+  assign stores_live = started_r && u_dut.u_tag.clear_done && u_dut.u_repl.u_meta.clear_done_r;
 
   // ---------------------------------------------------------------------------
   // Bijection between tags and entries
@@ -487,8 +487,8 @@ module dbl_formal_top
   meta_t hit_meta;
   logic  hit_ok;
 
-  assign hit_fire = u_dut.u_tag.fire && (u_dut.u_tag.sel_hit_read ||
-      u_dut.u_tag.sel_hit_write || u_dut.u_tag.sel_hit_inv);
+  assign hit_fire = u_dut.u_tag.fire && (u_dut.u_tag.u_dec.sel_hit_read ||
+      u_dut.u_tag.u_dec.sel_hit_write || u_dut.u_tag.sel_hit_inv);
   assign hit_loc  = u_dut.u_tag.hit_loc;
   assign hit_fptr = u_dut.u_tag.hit_fptr;
   assign hit_tag  = tag_at[hit_loc.skew][hit_loc.set][(32'(hit_loc.way) < WAYS) ? hit_loc.way : '0];
@@ -535,9 +535,9 @@ module dbl_formal_top
       .i_rsp_done   (rsp_valid && rsp_ready && rsp_last),
       .i_rsp_id     (rsp_id),
       .i_trk_active (u_dut.u_mshr.u_trk.active_r),
-      .i_dec_valid  (u_dut.u_tag.dec_valid_nxt),
-      .i_dec        (u_dut.u_tag.dec_nxt),
-      .i_give_up    (u_dut.u_tag.fire && u_dut.u_tag.give_up),
+      .i_dec_valid  (u_dut.u_tag.u_dec.dec_valid_nxt),
+      .i_dec        (u_dut.u_tag.u_dec.dec_nxt),
+      .i_give_up    (u_dut.u_tag.fire && u_dut.u_tag.u_dec.give_up),
       .i_give_up_id (u_dut.u_tag.d_req_r.id)
     );
   end
@@ -588,26 +588,26 @@ module dbl_formal_top
       assign queue_cmd[i] = rcmd_t'(u_dut.u_repl.u_cmd_fifo.mem_r[i]);
     end
 
-    assign retiring = u_dut.u_repl.maint_retire_r;
+    assign retiring = u_dut.u_repl.u_exec.maint_retire_r;
     assign head     = u_dut.u_tag.pend_head_r;
 
     // Commands in execution order, oldest first
     always_comb begin
-      slot_cmd[0]   = u_dut.u_repl.exec_cmd_r;
-      slot_valid[0] = u_dut.u_repl.exec_valid_r;
+      slot_cmd[0]   = u_dut.u_repl.u_exec.exec_cmd_r;
+      slot_valid[0] = u_dut.u_repl.u_exec.exec_valid_r;
       slot_cmd[1]   = u_dut.u_repl.read_cmd_r;
       slot_valid[1] = u_dut.u_repl.read_valid_r;
       for (int i = 0; i < CMD_QUEUE; i++) begin
         slot_cmd[2+i]   = queue_cmd[2'(u_dut.u_repl.u_cmd_fifo.rd_ptr_r + 2'(i))];
         slot_valid[2+i] = i < 32'(u_dut.u_repl.u_cmd_fifo.count_r);
       end
-      slot_cmd[6]   = u_dut.u_tag.rcmd_r;
-      slot_valid[6] = u_dut.u_tag.rcmd_valid_r;
+      slot_cmd[6]   = u_dut.u_tag.u_dec.rcmd_r;
+      slot_valid[6] = u_dut.u_tag.u_dec.rcmd_valid_r;
       for (int k = 0; k < CMD_SLOTS; k++) begin
         slot_pend[k] = slot_valid[k] &&
             ((slot_cmd[k].kind == RC_INSTALL) || (slot_cmd[k].kind == RC_INVALIDATE));
       end
-      slot_pend[0] = slot_pend[0] && !u_dut.u_repl.exec_retired_r;
+      slot_pend[0] = slot_pend[0] && !u_dut.u_repl.u_exec.exec_retired_r;
     end
 
     // Marks on their way from the install engine to the trackers
@@ -618,15 +618,15 @@ module dbl_formal_top
 
     always_comb begin
       for (int i = 0; i < 4; i++) begin
-        mark_cmd[i]   = dcmd_t'(u_dut.u_repl.u_dcmd_fifo.mem_r[i]);
-        mark_valid[i] = (2'(i - 32'(u_dut.u_repl.u_dcmd_fifo.rd_ptr_r)) <
-                         3'(u_dut.u_repl.u_dcmd_fifo.count_r)) && (mark_cmd[i].kind == DC_MARK);
+        mark_cmd[i]   = dcmd_t'(u_dut.u_repl.u_exec.u_dcmd_fifo.mem_r[i]);
+        mark_valid[i] = (2'(i - 32'(u_dut.u_repl.u_exec.u_dcmd_fifo.rd_ptr_r)) <
+                         3'(u_dut.u_repl.u_exec.u_dcmd_fifo.count_r)) && (mark_cmd[i].kind == DC_MARK);
         mark_cmd[4+i]   = dcmd_t'(u_dut.u_data.u_cmdq.mem_r[i]);
         mark_valid[4+i] = (2'(i - 32'(u_dut.u_data.u_cmdq.rd_ptr_r)) <
                            3'(u_dut.u_data.u_cmdq.count_r)) && (mark_cmd[4+i].kind == DC_MARK);
       end
-      mark_cmd[8]   = u_dut.u_repl.out_r;
-      mark_valid[8] = u_dut.u_repl.out_valid_r && (mark_cmd[8].kind == DC_MARK);
+      mark_cmd[8]   = u_dut.u_repl.u_exec.out_r;
+      mark_valid[8] = u_dut.u_repl.u_exec.out_valid_r && (mark_cmd[8].kind == DC_MARK);
       mark_cmd[9]   = u_dut.u_data.s1_cmd_r;
       mark_valid[9] = u_dut.u_data.s1_valid_r && (mark_cmd[9].kind == DC_MARK);
       mark_cmd[10]      = '0;
@@ -641,7 +641,7 @@ module dbl_formal_top
       maint_op_t   last;
       inv_pend_ok = 1'b1;
       count       = 32'(retiring);
-      last        = u_dut.u_repl.maint_r[1].valid ? u_dut.u_repl.maint_r[1] : u_dut.u_repl.maint_r[0];
+      last        = u_dut.u_repl.u_exec.maint_r[1].valid ? u_dut.u_repl.u_exec.maint_r[1] : u_dut.u_repl.u_exec.maint_r[0];
       if (retiring) begin
         inv_pend_ok &= u_dut.u_tag.pend_valid_r[head] && last.valid && last.write &&
             (last.loc == u_dut.u_tag.pend_q[head].loc) &&
@@ -680,7 +680,7 @@ module dbl_formal_top
             last = slot_cmd[k].seq;
           end
         end
-        inv_pend_ok &= !seen || (last == u_dut.u_tag.seq_r);
+        inv_pend_ok &= !seen || (last == u_dut.u_tag.u_dec.seq_r);
       end
 
       // Decision commands are never releases, and the queue pointers agree
@@ -716,37 +716,37 @@ module dbl_formal_top
       rcmd_t exec_cmd;
       meta_t exec_meta;
       meta_t now;
-      exec_cmd  = u_dut.u_repl.exec_cmd_r;
-      exec_meta = u_dut.u_repl.exec_meta_r;
+      exec_cmd  = u_dut.u_repl.u_exec.exec_cmd_r;
+      exec_meta = u_dut.u_repl.u_exec.exec_meta_r;
       now       = meta_at[exec_cmd.fptr];
       inv_exec_ok = 1'b1;
-      if (u_dut.u_repl.exec_valid_r) begin
-        if (u_dut.u_repl.exec_first_r) begin
+      if (u_dut.u_repl.u_exec.exec_valid_r) begin
+        if (u_dut.u_repl.u_exec.exec_first_r) begin
           inv_exec_ok &= now == exec_meta;
-        end else if (!u_dut.u_repl.exec_retired_r && (exec_cmd.kind == RC_INSTALL)) begin
+        end else if (!u_dut.u_repl.u_exec.exec_retired_r && (exec_cmd.kind == RC_INSTALL)) begin
           inv_exec_ok &= now.valid && (now.rptr == exec_cmd.rptr);
-        end else if (!u_dut.u_repl.exec_retired_r && (exec_cmd.kind == RC_INVALIDATE)) begin
+        end else if (!u_dut.u_repl.u_exec.exec_retired_r && (exec_cmd.kind == RC_INVALIDATE)) begin
           inv_exec_ok &= !now.valid;
-        end else if ((exec_cmd.kind == RC_RELEASE) && u_dut.u_repl.exec_jobs_r.meta_clear) begin
+        end else if ((exec_cmd.kind == RC_RELEASE) && u_dut.u_repl.u_exec.exec_jobs_r.meta_clear) begin
           inv_exec_ok &= now == exec_meta;
         end
-        if ((exec_cmd.kind == RC_INVALIDATE) && !u_dut.u_repl.exec_retired_r) begin
+        if ((exec_cmd.kind == RC_INVALIDATE) && !u_dut.u_repl.u_exec.exec_retired_r) begin
           inv_exec_ok &= tag_by_loc[exec_cmd.rptr].valid &&
               (tag_by_loc[exec_cmd.rptr].fptr == exec_cmd.fptr);
         end
         if (((exec_cmd.kind == RC_INSTALL) || (exec_cmd.kind == RC_RELEASE)) &&
-            exec_meta.valid && u_dut.u_repl.exec_jobs_r.tag_victim) begin
+            exec_meta.valid && u_dut.u_repl.u_exec.exec_jobs_r.tag_victim) begin
           inv_exec_ok &= (32'(exec_meta.rptr.way) < WAYS) && tag_by_loc[exec_meta.rptr].valid &&
               (tag_by_loc[exec_meta.rptr].fptr == exec_cmd.fptr);
         end
       end
       for (int m = 0; m < 2; m++) begin
-        if (u_dut.u_repl.maint_r[m].valid) begin
-          inv_exec_ok &= 32'(u_dut.u_repl.maint_r[m].loc.way) < WAYS;
+        if (u_dut.u_repl.u_exec.maint_r[m].valid) begin
+          inv_exec_ok &= 32'(u_dut.u_repl.u_exec.maint_r[m].loc.way) < WAYS;
         end
-        if (u_dut.u_repl.maint_r[m].valid && u_dut.u_repl.maint_r[m].write &&
-            !u_dut.u_repl.maint_r[m].wdata.valid) begin
-          inv_exec_ok &= tag_by_loc[u_dut.u_repl.maint_r[m].loc].valid;
+        if (u_dut.u_repl.u_exec.maint_r[m].valid && u_dut.u_repl.u_exec.maint_r[m].write &&
+            !u_dut.u_repl.u_exec.maint_r[m].wdata.valid) begin
+          inv_exec_ok &= tag_by_loc[u_dut.u_repl.u_exec.maint_r[m].loc].valid;
         end
       end
     end
@@ -763,16 +763,16 @@ module dbl_formal_top
         meta = meta_at[tag.fptr];
         written = 1'b0;
         for (int m = 0; m < 2; m++) begin
-          written |= u_dut.u_repl.maint_r[m].valid && u_dut.u_repl.maint_r[m].write &&
-              (u_dut.u_repl.maint_r[m].loc == rptr_t'(l));
+          written |= u_dut.u_repl.u_exec.maint_r[m].valid && u_dut.u_repl.u_exec.maint_r[m].write &&
+              (u_dut.u_repl.u_exec.maint_r[m].loc == rptr_t'(l));
         end
         if (tag.valid && busy[tag.fptr]) begin
           inv_busy_tag_ok &= (meta.valid && (meta.rptr == rptr_t'(l))) || written ||
-              (u_dut.u_repl.exec_valid_r && (u_dut.u_repl.exec_cmd_r.fptr == tag.fptr) &&
-               (((u_dut.u_repl.exec_cmd_r.kind == RC_INSTALL) && u_dut.u_repl.exec_meta_r.valid &&
-                 (u_dut.u_repl.exec_meta_r.rptr == rptr_t'(l))) ||
-                ((u_dut.u_repl.exec_cmd_r.kind == RC_INVALIDATE) &&
-                 (u_dut.u_repl.exec_cmd_r.rptr == rptr_t'(l)))));
+              (u_dut.u_repl.u_exec.exec_valid_r && (u_dut.u_repl.u_exec.exec_cmd_r.fptr == tag.fptr) &&
+               (((u_dut.u_repl.u_exec.exec_cmd_r.kind == RC_INSTALL) && u_dut.u_repl.u_exec.exec_meta_r.valid &&
+                 (u_dut.u_repl.u_exec.exec_meta_r.rptr == rptr_t'(l))) ||
+                ((u_dut.u_repl.u_exec.exec_cmd_r.kind == RC_INVALIDATE) &&
+                 (u_dut.u_repl.u_exec.exec_cmd_r.rptr == rptr_t'(l)))));
         end
       end
     end
@@ -787,13 +787,13 @@ module dbl_formal_top
         logic  pending;
         meta    = meta_at[e];
         tag     = tag_by_loc[meta.rptr];
-        pending = u_dut.u_repl.exec_valid_r && !u_dut.u_repl.exec_first_r &&
-            !u_dut.u_repl.exec_retired_r && (u_dut.u_repl.exec_cmd_r.kind == RC_INSTALL) &&
-            (u_dut.u_repl.exec_cmd_r.fptr == fptr_t'(e));
+        pending = u_dut.u_repl.u_exec.exec_valid_r && !u_dut.u_repl.u_exec.exec_first_r &&
+            !u_dut.u_repl.u_exec.exec_retired_r && (u_dut.u_repl.u_exec.exec_cmd_r.kind == RC_INSTALL) &&
+            (u_dut.u_repl.u_exec.exec_cmd_r.fptr == fptr_t'(e));
         for (int m = 0; m < 2; m++) begin
-          pending |= u_dut.u_repl.maint_r[m].valid && u_dut.u_repl.maint_r[m].write &&
-              (u_dut.u_repl.maint_r[m].loc == meta.rptr) && u_dut.u_repl.maint_r[m].wdata.valid &&
-              (u_dut.u_repl.maint_r[m].wdata.fptr == fptr_t'(e));
+          pending |= u_dut.u_repl.u_exec.maint_r[m].valid && u_dut.u_repl.u_exec.maint_r[m].write &&
+              (u_dut.u_repl.u_exec.maint_r[m].loc == meta.rptr) && u_dut.u_repl.u_exec.maint_r[m].wdata.valid &&
+              (u_dut.u_repl.u_exec.maint_r[m].wdata.fptr == fptr_t'(e));
         end
         if (meta.valid) begin
           inv_meta_all_ok &= (32'(meta.rptr.way) < WAYS) &&
@@ -807,7 +807,7 @@ module dbl_formal_top
       inv_dirty_ok = 1'b1;
       for (int k = 0; k < CMD_SLOTS; k++) begin
         if (slot_valid[k] && (slot_cmd[k].kind == RC_SET_DIRTY) &&
-            ((k != 0) || u_dut.u_repl.exec_first_r)) begin
+            ((k != 0) || u_dut.u_repl.u_exec.exec_first_r)) begin
           inv_dirty_ok &= meta_at[slot_cmd[k].fptr].valid &&
               (meta_at[slot_cmd[k].fptr].rptr == slot_cmd[k].rptr);
           // No older install or invalidation changes the entry under it
@@ -893,10 +893,10 @@ module dbl_formal_top
             held |= u_dut.u_mshr.u_trk.active_r[t] && u_dut.u_mshr.u_trk.hold_r[t] &&
                 (u_dut.u_mshr.u_trk.fptr_r[t] == u_dut.u_tag.pend_q[p].busy);
           end
-          held |= u_dut.u_tag.dec_valid_r &&
-              ((u_dut.u_tag.dec_r.kind == DEC_ALLOC) || (u_dut.u_tag.dec_r.kind == DEC_REPLAY_PRIMARY)) &&
-              (u_dut.u_tag.dec_r.install || ((u_dut.u_tag.dec_r.op == OP_CLEAN_INV) && u_dut.u_tag.dec_r.hit)) &&
-              (u_dut.u_tag.dec_r.fptr == u_dut.u_tag.pend_q[p].busy);
+          held |= u_dut.u_tag.u_dec.dec_valid_r &&
+              ((u_dut.u_tag.u_dec.dec_r.kind == DEC_ALLOC) || (u_dut.u_tag.u_dec.dec_r.kind == DEC_REPLAY_PRIMARY)) &&
+              (u_dut.u_tag.u_dec.dec_r.install || ((u_dut.u_tag.u_dec.dec_r.op == OP_CLEAN_INV) && u_dut.u_tag.u_dec.dec_r.hit)) &&
+              (u_dut.u_tag.u_dec.dec_r.fptr == u_dut.u_tag.pend_q[p].busy);
           inv_lock_ok &= held;
         end
       end
@@ -912,37 +912,37 @@ module dbl_formal_top
       inv_quiet_ok = 1'b1;
 
       // Each clear runs once
-      inv_quiet_ok &= !(u_dut.u_repl.clear_done_r && u_dut.u_repl.clear_active_r);
+      inv_quiet_ok &= !(u_dut.u_repl.u_meta.clear_done_r && u_dut.u_repl.u_meta.clear_active_r);
 
       // Queue pointers agree with their counts
       inv_quiet_ok &= (32'(u_dut.u_repl.u_cmd_fifo.count_r) <= 4) &&
           (u_dut.u_repl.u_cmd_fifo.wr_ptr_r ==
            2'(u_dut.u_repl.u_cmd_fifo.rd_ptr_r + 2'(u_dut.u_repl.u_cmd_fifo.count_r)));
-      inv_quiet_ok &= (32'(u_dut.u_repl.u_dcmd_fifo.count_r) <= 4) &&
-          (u_dut.u_repl.u_dcmd_fifo.wr_ptr_r ==
-           2'(u_dut.u_repl.u_dcmd_fifo.rd_ptr_r + 2'(u_dut.u_repl.u_dcmd_fifo.count_r)));
+      inv_quiet_ok &= (32'(u_dut.u_repl.u_exec.u_dcmd_fifo.count_r) <= 4) &&
+          (u_dut.u_repl.u_exec.u_dcmd_fifo.wr_ptr_r ==
+           2'(u_dut.u_repl.u_exec.u_dcmd_fifo.rd_ptr_r + 2'(u_dut.u_repl.u_exec.u_dcmd_fifo.count_r)));
       inv_quiet_ok &= (32'(u_dut.u_data.u_cmdq.count_r) <= 4) &&
           (u_dut.u_data.u_cmdq.wr_ptr_r ==
            2'(u_dut.u_data.u_cmdq.rd_ptr_r + 2'(u_dut.u_data.u_cmdq.count_r)));
-      if (!u_dut.u_repl.clear_done_r) begin
-        inv_quiet_ok &= u_dut.u_repl.clear_active_r && (u_dut.u_tag.u_ram.clear_set_r == '0) &&
+      if (!u_dut.u_repl.u_meta.clear_done_r) begin
+        inv_quiet_ok &= u_dut.u_repl.u_meta.clear_active_r && (u_dut.u_tag.u_ram.clear_set_r == '0) &&
             !u_dut.u_tag.clear_done;
       end
       if (!u_dut.u_tag.clear_done) begin
         inv_quiet_ok &= (u_dut.u_tag.pend_valid_r == '0) &&
-            (u_dut.u_tag.pend_head_r == u_dut.u_tag.pend_tail_r) && !u_dut.u_tag.rcmd_valid_r &&
-            !u_dut.u_tag.dec_valid_r && !u_dut.u_tag.c_valid_r && !u_dut.u_tag.d_valid_r &&
+            (u_dut.u_tag.pend_head_r == u_dut.u_tag.pend_tail_r) && !u_dut.u_tag.u_dec.rcmd_valid_r &&
+            !u_dut.u_tag.u_dec.dec_valid_r && !u_dut.u_tag.c_valid_r && !u_dut.u_tag.d_valid_r &&
             !u_dut.u_tag.rd_c_r && !u_dut.u_tag.rd_d_r &&
             (u_dut.u_repl.u_cmd_fifo.count_r == '0) && !u_dut.u_repl.read_valid_r &&
-            !u_dut.u_repl.exec_valid_r && !u_dut.u_repl.maint_r[0].valid &&
-            !u_dut.u_repl.maint_r[1].valid && !u_dut.u_repl.maint_retire_r &&
+            !u_dut.u_repl.u_exec.exec_valid_r && !u_dut.u_repl.u_exec.maint_r[0].valid &&
+            !u_dut.u_repl.u_exec.maint_r[1].valid && !u_dut.u_repl.u_exec.maint_retire_r &&
             (u_dut.u_mshr.u_trk.active_r == '0) && !u_dut.rel_valid &&
             !u_dut.u_mshr.u_trk.u_cmd.rel_busy_r && (rd_count_r == '0) && !rd_beat_r &&
             !u_dut.u_mshr.r_valid_r && !u_dut.u_mshr.u_trk.u_read.ar_valid_r &&
-            !u_dut.u_repl.read_fwd_r && (u_dut.u_repl.u_dcmd_fifo.count_r == '0) &&
-            !u_dut.u_repl.out_valid_r && (u_dut.u_data.u_cmdq.count_r == '0) &&
+            !u_dut.u_repl.read_fwd_r && (u_dut.u_repl.u_exec.u_dcmd_fifo.count_r == '0) &&
+            !u_dut.u_repl.u_exec.out_valid_r && (u_dut.u_data.u_cmdq.count_r == '0) &&
             !u_dut.u_data.s1_valid_r && !u_dut.u_data.mark_valid_r &&
-            (u_dut.u_tag.seq_r == '0) && (u_dut.u_mshr.u_trk.u_wait.mark_r == '0);
+            (u_dut.u_tag.u_dec.seq_r == '0) && (u_dut.u_mshr.u_trk.u_wait.mark_r == '0);
         for (int t = 0; t < SETS; t++) begin
           for (int s = 0; s < SKEWS; s++) begin
             for (int w = 0; w < WAYS; w++) begin
@@ -950,7 +950,7 @@ module dbl_formal_top
             end
           end
         end
-        if (u_dut.u_repl.clear_done_r) begin
+        if (u_dut.u_repl.u_meta.clear_done_r) begin
           for (int e = 0; e < ENTRIES; e++) inv_quiet_ok &= meta_at[e] == '0;
         end
       end
@@ -963,68 +963,68 @@ module dbl_formal_top
       logic  [3:0] jobs;
       logic  word_ok;
       logic  read_ok;
-      exec_cmd  = u_dut.u_repl.exec_cmd_r;
-      exec_meta = u_dut.u_repl.exec_meta_r;
+      exec_cmd  = u_dut.u_repl.u_exec.exec_cmd_r;
+      exec_meta = u_dut.u_repl.u_exec.exec_meta_r;
       inv_engine_ok = 1'b1;
 
       // Maintenance register
-      inv_engine_ok &= !u_dut.u_repl.maint_r[1].valid || u_dut.u_repl.maint_r[0].valid;
-      inv_engine_ok &= !u_dut.u_repl.maint_retire_r ||
-          (u_dut.u_repl.maint_r[0].valid && u_dut.u_repl.maint_r[0].write);
-      inv_engine_ok &= !(u_dut.u_repl.maint_r[0].valid && u_dut.u_repl.maint_r[1].valid) ||
-          ({u_dut.u_repl.maint_r[0].loc.skew, u_dut.u_repl.maint_r[0].loc.way} !=
-           {u_dut.u_repl.maint_r[1].loc.skew, u_dut.u_repl.maint_r[1].loc.way});
-      inv_engine_ok &= !u_dut.u_repl.exec_first_r || u_dut.u_repl.exec_valid_r;
+      inv_engine_ok &= !u_dut.u_repl.u_exec.maint_r[1].valid || u_dut.u_repl.u_exec.maint_r[0].valid;
+      inv_engine_ok &= !u_dut.u_repl.u_exec.maint_retire_r ||
+          (u_dut.u_repl.u_exec.maint_r[0].valid && u_dut.u_repl.u_exec.maint_r[0].write);
+      inv_engine_ok &= !(u_dut.u_repl.u_exec.maint_r[0].valid && u_dut.u_repl.u_exec.maint_r[1].valid) ||
+          ({u_dut.u_repl.u_exec.maint_r[0].loc.skew, u_dut.u_repl.u_exec.maint_r[0].loc.way} !=
+           {u_dut.u_repl.u_exec.maint_r[1].loc.skew, u_dut.u_repl.u_exec.maint_r[1].loc.way});
+      inv_engine_ok &= !u_dut.u_repl.u_exec.exec_first_r || u_dut.u_repl.u_exec.exec_valid_r;
 
       // Jobs by command kind
-      if (u_dut.u_repl.exec_valid_r) begin
-        inv_engine_ok &= !u_dut.u_repl.exec_first_r || !u_dut.u_repl.exec_retired_r;
-        inv_engine_ok &= !u_dut.u_repl.exec_jobs_r.tag_read || u_dut.u_repl.exec_jobs_r.alloc;
-        inv_engine_ok &= !u_dut.u_repl.exec_jobs_r.alloc || (exec_meta.valid && exec_meta.dirty);
-        inv_engine_ok &= !u_dut.u_repl.exec_jobs_r.tag_victim || exec_meta.valid;
+      if (u_dut.u_repl.u_exec.exec_valid_r) begin
+        inv_engine_ok &= !u_dut.u_repl.u_exec.exec_first_r || !u_dut.u_repl.u_exec.exec_retired_r;
+        inv_engine_ok &= !u_dut.u_repl.u_exec.exec_jobs_r.tag_read || u_dut.u_repl.u_exec.exec_jobs_r.alloc;
+        inv_engine_ok &= !u_dut.u_repl.u_exec.exec_jobs_r.alloc || (exec_meta.valid && exec_meta.dirty);
+        inv_engine_ok &= !u_dut.u_repl.u_exec.exec_jobs_r.tag_victim || exec_meta.valid;
         case (exec_cmd.kind)
           RC_INSTALL: begin
-            inv_engine_ok &= !u_dut.u_repl.exec_jobs_r.meta_clear &&
-                !u_dut.u_repl.exec_jobs_r.release_done &&
-                (u_dut.u_repl.exec_retired_r == !u_dut.u_repl.exec_jobs_r.tag_new) &&
-                (!u_dut.u_repl.exec_jobs_r.tag_victim || u_dut.u_repl.exec_jobs_r.tag_new) &&
-                (!u_dut.u_repl.exec_jobs_r.data_write || exec_cmd.write) &&
-                (!u_dut.u_repl.exec_jobs_r.tag_new || u_dut.u_repl.exec_jobs_r.mark);
-            if (u_dut.u_repl.exec_first_r) begin
-              inv_engine_ok &= (u_dut.u_repl.exec_jobs_r.tag_victim == exec_meta.valid) &&
-                  (u_dut.u_repl.exec_jobs_r.alloc == (exec_meta.valid && exec_meta.dirty)) &&
-                  (u_dut.u_repl.exec_jobs_r.tag_read == (exec_meta.valid && exec_meta.dirty)) &&
-                  u_dut.u_repl.exec_jobs_r.tag_new && u_dut.u_repl.exec_jobs_r.mark &&
-                  (u_dut.u_repl.exec_jobs_r.data_write == exec_cmd.write);
+            inv_engine_ok &= !u_dut.u_repl.u_exec.exec_jobs_r.meta_clear &&
+                !u_dut.u_repl.u_exec.exec_jobs_r.release_done &&
+                (u_dut.u_repl.u_exec.exec_retired_r == !u_dut.u_repl.u_exec.exec_jobs_r.tag_new) &&
+                (!u_dut.u_repl.u_exec.exec_jobs_r.tag_victim || u_dut.u_repl.u_exec.exec_jobs_r.tag_new) &&
+                (!u_dut.u_repl.u_exec.exec_jobs_r.data_write || exec_cmd.write) &&
+                (!u_dut.u_repl.u_exec.exec_jobs_r.tag_new || u_dut.u_repl.u_exec.exec_jobs_r.mark);
+            if (u_dut.u_repl.u_exec.exec_first_r) begin
+              inv_engine_ok &= (u_dut.u_repl.u_exec.exec_jobs_r.tag_victim == exec_meta.valid) &&
+                  (u_dut.u_repl.u_exec.exec_jobs_r.alloc == (exec_meta.valid && exec_meta.dirty)) &&
+                  (u_dut.u_repl.u_exec.exec_jobs_r.tag_read == (exec_meta.valid && exec_meta.dirty)) &&
+                  u_dut.u_repl.u_exec.exec_jobs_r.tag_new && u_dut.u_repl.u_exec.exec_jobs_r.mark &&
+                  (u_dut.u_repl.u_exec.exec_jobs_r.data_write == exec_cmd.write);
             end
           end
           RC_INVALIDATE: begin
-            inv_engine_ok &= !u_dut.u_repl.exec_jobs_r.tag_read &&
-                !u_dut.u_repl.exec_jobs_r.tag_victim && !u_dut.u_repl.exec_jobs_r.data_write &&
-                !u_dut.u_repl.exec_jobs_r.meta_clear && !u_dut.u_repl.exec_jobs_r.release_done &&
-                (u_dut.u_repl.exec_retired_r == !u_dut.u_repl.exec_jobs_r.tag_new) &&
-                (!u_dut.u_repl.exec_jobs_r.tag_new || u_dut.u_repl.exec_jobs_r.mark);
-            if (u_dut.u_repl.exec_first_r) begin
+            inv_engine_ok &= !u_dut.u_repl.u_exec.exec_jobs_r.tag_read &&
+                !u_dut.u_repl.u_exec.exec_jobs_r.tag_victim && !u_dut.u_repl.u_exec.exec_jobs_r.data_write &&
+                !u_dut.u_repl.u_exec.exec_jobs_r.meta_clear && !u_dut.u_repl.u_exec.exec_jobs_r.release_done &&
+                (u_dut.u_repl.u_exec.exec_retired_r == !u_dut.u_repl.u_exec.exec_jobs_r.tag_new) &&
+                (!u_dut.u_repl.u_exec.exec_jobs_r.tag_new || u_dut.u_repl.u_exec.exec_jobs_r.mark);
+            if (u_dut.u_repl.u_exec.exec_first_r) begin
               inv_engine_ok &= exec_meta.valid && (exec_meta.rptr == exec_cmd.rptr) &&
-                  (u_dut.u_repl.exec_jobs_r.alloc == exec_meta.dirty) &&
-                  u_dut.u_repl.exec_jobs_r.tag_new && u_dut.u_repl.exec_jobs_r.mark;
+                  (u_dut.u_repl.u_exec.exec_jobs_r.alloc == exec_meta.dirty) &&
+                  u_dut.u_repl.u_exec.exec_jobs_r.tag_new && u_dut.u_repl.u_exec.exec_jobs_r.mark;
             end
           end
           RC_SET_DIRTY: begin
-            inv_engine_ok &= u_dut.u_repl.exec_first_r && (u_dut.u_repl.exec_jobs_r == '0);
+            inv_engine_ok &= u_dut.u_repl.u_exec.exec_first_r && (u_dut.u_repl.u_exec.exec_jobs_r == '0);
           end
           default: begin
-            inv_engine_ok &= !u_dut.u_repl.exec_retired_r && !u_dut.u_repl.exec_jobs_r.tag_read &&
-                !u_dut.u_repl.exec_jobs_r.alloc && !u_dut.u_repl.exec_jobs_r.tag_new &&
-                !u_dut.u_repl.exec_jobs_r.data_write && !u_dut.u_repl.exec_jobs_r.mark &&
-                u_dut.u_repl.exec_jobs_r.release_done &&
-                (u_dut.u_repl.exec_jobs_r.meta_clear == (exec_meta.valid &&
-                 (u_dut.u_repl.exec_jobs_r.tag_victim || u_dut.u_repl.exec_first_r ||
-                  (u_dut.u_repl.maint_r[0].valid && u_dut.u_repl.maint_r[0].write &&
-                   !u_dut.u_repl.maint_r[0].wdata.valid &&
-                   (u_dut.u_repl.maint_r[0].loc == exec_meta.rptr))))) &&
-                (!u_dut.u_repl.exec_first_r ||
-                 (u_dut.u_repl.exec_jobs_r.tag_victim == exec_meta.valid));
+            inv_engine_ok &= !u_dut.u_repl.u_exec.exec_retired_r && !u_dut.u_repl.u_exec.exec_jobs_r.tag_read &&
+                !u_dut.u_repl.u_exec.exec_jobs_r.alloc && !u_dut.u_repl.u_exec.exec_jobs_r.tag_new &&
+                !u_dut.u_repl.u_exec.exec_jobs_r.data_write && !u_dut.u_repl.u_exec.exec_jobs_r.mark &&
+                u_dut.u_repl.u_exec.exec_jobs_r.release_done &&
+                (u_dut.u_repl.u_exec.exec_jobs_r.meta_clear == (exec_meta.valid &&
+                 (u_dut.u_repl.u_exec.exec_jobs_r.tag_victim || u_dut.u_repl.u_exec.exec_first_r ||
+                  (u_dut.u_repl.u_exec.maint_r[0].valid && u_dut.u_repl.u_exec.maint_r[0].write &&
+                   !u_dut.u_repl.u_exec.maint_r[0].wdata.valid &&
+                   (u_dut.u_repl.u_exec.maint_r[0].loc == exec_meta.rptr))))) &&
+                (!u_dut.u_repl.u_exec.exec_first_r ||
+                 (u_dut.u_repl.u_exec.exec_jobs_r.tag_victim == exec_meta.valid));
           end
         endcase
       end
@@ -1035,20 +1035,20 @@ module dbl_formal_top
       for (int i = 0; i < 4; i++) begin
         fptr_t lane_entry;
         lane_entry = fptr_t'({2'(i), exec_cmd.fptr[1:0]});
-        if (u_dut.u_repl.exec_first_r ||
-            ((exec_cmd.kind == RC_RELEASE) && u_dut.u_repl.exec_jobs_r.meta_clear)) begin
-          word_ok &= u_dut.u_repl.exec_word_r[i] == meta_at[lane_entry];
+        if (u_dut.u_repl.u_exec.exec_first_r ||
+            ((exec_cmd.kind == RC_RELEASE) && u_dut.u_repl.u_exec.exec_jobs_r.meta_clear)) begin
+          word_ok &= u_dut.u_repl.u_exec.exec_word_r[i] == meta_at[lane_entry];
         end else begin
           word_ok &= u_dut.u_repl.meta_write_word[i] == meta_at[lane_entry];
         end
         lane_entry = fptr_t'({2'(i), u_dut.u_repl.read_cmd_r.fptr[1:0]});
         read_ok &= u_dut.u_repl.read_word_fwd[i] == meta_at[lane_entry];
       end
-      inv_engine_ok &= !u_dut.u_repl.exec_valid_r || word_ok;
+      inv_engine_ok &= !u_dut.u_repl.u_exec.exec_valid_r || word_ok;
       inv_engine_ok &= !u_dut.u_repl.read_valid_r || u_dut.u_repl.read_hit_write || read_ok;
       inv_engine_ok &= !u_dut.u_repl.read_fwd_r ||
-          (u_dut.u_repl.exec_valid_r && u_dut.u_repl.read_valid_r &&
-           (u_dut.u_repl.exec_cmd_r.fptr[1:0] == u_dut.u_repl.read_cmd_r.fptr[1:0]));
+          (u_dut.u_repl.u_exec.exec_valid_r && u_dut.u_repl.read_valid_r &&
+           (u_dut.u_repl.u_exec.exec_cmd_r.fptr[1:0] == u_dut.u_repl.read_cmd_r.fptr[1:0]));
 
       // Invalid metadata is all zero
       for (int e = 0; e < ENTRIES; e++) begin
@@ -1070,18 +1070,18 @@ module dbl_formal_top
           logic waiting;
           seq_t gap;
           owner   = slot_cmd[k].trk;
-          fresh   = u_dut.u_tag.dec_valid_r && (u_dut.u_tag.dec_r.trk == owner) &&
-              ((u_dut.u_tag.dec_r.kind == DEC_ALLOC) ||
-               (u_dut.u_tag.dec_r.kind == DEC_REPLAY_PRIMARY)) &&
-              (u_dut.u_tag.dec_r.fptr == slot_cmd[k].fptr) &&
-              (u_dut.u_tag.dec_r.seq == slot_cmd[k].seq);
+          fresh   = u_dut.u_tag.u_dec.dec_valid_r && (u_dut.u_tag.u_dec.dec_r.trk == owner) &&
+              ((u_dut.u_tag.u_dec.dec_r.kind == DEC_ALLOC) ||
+               (u_dut.u_tag.u_dec.dec_r.kind == DEC_REPLAY_PRIMARY)) &&
+              (u_dut.u_tag.u_dec.dec_r.fptr == slot_cmd[k].fptr) &&
+              (u_dut.u_tag.u_dec.dec_r.seq == slot_cmd[k].seq);
           waiting = u_dut.u_mshr.u_trk.active_r[owner] && u_dut.u_mshr.u_trk.hold_r[owner] &&
               (u_dut.u_mshr.u_trk.phase_r[owner] == 4'd1) &&
               (u_dut.u_mshr.u_trk.fptr_r[owner] == slot_cmd[k].fptr) &&
               (u_dut.u_mshr.u_trk.seq_r[owner] == slot_cmd[k].seq);
           gap = u_dut.u_mshr.u_trk.u_wait.mark_r - slot_cmd[k].seq;
           inv_tracker_ok &= (fresh || waiting) && gap[SEQ_W-1];
-          gap = u_dut.u_tag.seq_r - slot_cmd[k].seq;
+          gap = u_dut.u_tag.u_dec.seq_r - slot_cmd[k].seq;
           inv_tracker_ok &= !gap[SEQ_W-1];
           for (int m = 0; m < MARK_SLOTS; m++) begin
             gap = mark_cmd[m].seq - slot_cmd[k].seq;
@@ -1092,10 +1092,10 @@ module dbl_formal_top
       // The mark never passes the last issued seq
       begin
         seq_t lag;
-        lag = u_dut.u_tag.seq_r - u_dut.u_mshr.u_trk.u_wait.mark_r;
+        lag = u_dut.u_tag.u_dec.seq_r - u_dut.u_mshr.u_trk.u_wait.mark_r;
         inv_tracker_ok &= !lag[SEQ_W-1];
         for (int m = 0; m < MARK_SLOTS; m++) begin
-          lag = u_dut.u_tag.seq_r - mark_cmd[m].seq;
+          lag = u_dut.u_tag.u_dec.seq_r - mark_cmd[m].seq;
           inv_tracker_ok &= !mark_valid[m] || !lag[SEQ_W-1];
         end
       end
@@ -1113,15 +1113,15 @@ module dbl_formal_top
         end
       end
       // A decision in flight allocates a free tracker or names an active one
-      if (u_dut.u_tag.dec_valid_r && (u_dut.u_tag.dec_r.kind == DEC_ALLOC)) begin
-        inv_tracker_ok &= !u_dut.u_mshr.u_trk.active_r[u_dut.u_tag.dec_r.trk];
+      if (u_dut.u_tag.u_dec.dec_valid_r && (u_dut.u_tag.u_dec.dec_r.kind == DEC_ALLOC)) begin
+        inv_tracker_ok &= !u_dut.u_mshr.u_trk.active_r[u_dut.u_tag.u_dec.dec_r.trk];
       end
-      if (u_dut.u_tag.dec_valid_r && (u_dut.u_tag.dec_r.kind != DEC_ALLOC)) begin
-        inv_tracker_ok &= u_dut.u_mshr.u_trk.active_r[u_dut.u_tag.dec_r.trk];
+      if (u_dut.u_tag.u_dec.dec_valid_r && (u_dut.u_tag.u_dec.dec_r.kind != DEC_ALLOC)) begin
+        inv_tracker_ok &= u_dut.u_mshr.u_trk.active_r[u_dut.u_tag.u_dec.dec_r.trk];
       end
-      if (u_dut.u_tag.dec_valid_r && ((u_dut.u_tag.dec_r.kind == DEC_REPLAY_PRIMARY) ||
-                                       (u_dut.u_tag.dec_r.kind == DEC_REPLAY_DONE))) begin
-        inv_tracker_ok &= u_dut.u_mshr.u_trk.phase_r[u_dut.u_tag.dec_r.trk] == 4'd11;
+      if (u_dut.u_tag.u_dec.dec_valid_r && ((u_dut.u_tag.u_dec.dec_r.kind == DEC_REPLAY_PRIMARY) ||
+                                       (u_dut.u_tag.u_dec.dec_r.kind == DEC_REPLAY_DONE))) begin
+        inv_tracker_ok &= u_dut.u_mshr.u_trk.phase_r[u_dut.u_tag.u_dec.dec_r.trk] == 4'd11;
       end
 
       // Read bursts in the memory model and the beat register belong to
@@ -1173,10 +1173,10 @@ module dbl_formal_top
             u_dut.u_mshr.u_trk.u_cmd.rel_busy_r && !u_dut.u_mshr.u_trk.u_cmd.rel_valid_r &&
             (u_dut.u_mshr.u_trk.u_cmd.rel_fptr_r == u_dut.u_repl.read_cmd_r.fptr);
       end
-      if (u_dut.u_repl.exec_valid_r && (u_dut.u_repl.exec_cmd_r.kind == RC_RELEASE)) begin
-        inv_tracker_ok &= !busy[u_dut.u_repl.exec_cmd_r.fptr] &&
+      if (u_dut.u_repl.u_exec.exec_valid_r && (u_dut.u_repl.u_exec.exec_cmd_r.kind == RC_RELEASE)) begin
+        inv_tracker_ok &= !busy[u_dut.u_repl.u_exec.exec_cmd_r.fptr] &&
             u_dut.u_mshr.u_trk.u_cmd.rel_busy_r && !u_dut.u_mshr.u_trk.u_cmd.rel_valid_r &&
-            (u_dut.u_mshr.u_trk.u_cmd.rel_fptr_r == u_dut.u_repl.exec_cmd_r.fptr);
+            (u_dut.u_mshr.u_trk.u_cmd.rel_fptr_r == u_dut.u_repl.u_exec.exec_cmd_r.fptr);
       end
     end
 
@@ -1226,8 +1226,8 @@ module dbl_formal_top
       inv_replay_ok = !live ||
           (u_dut.u_mshr.u_trk.active_r[owner] && (u_dut.u_mshr.u_trk.phase_r[owner] == 4'd11) &&
            (u_dut.u_mshr.u_trk.gen_r[owner] == u_dut.u_tag.d_req_r.gen) &&
-           !(u_dut.u_tag.dec_valid_r && (u_dut.u_tag.dec_r.trk == owner) &&
-             (u_dut.u_tag.dec_r.kind == DEC_REPLAY_PRIMARY)));
+           !(u_dut.u_tag.u_dec.dec_valid_r && (u_dut.u_tag.u_dec.dec_r.trk == owner) &&
+             (u_dut.u_tag.u_dec.dec_r.kind == DEC_REPLAY_PRIMARY)));
     end
 
     a_inv_replay :
@@ -1264,7 +1264,7 @@ module dbl_formal_top
     .i_install         (u_dut.u_tag.install),
     .i_choice          (u_dut.u_tag.choice),
     .i_install_fptr    (u_dut.u_tag.dec_fptr),
-    .i_draw_try        (u_dut.u_tag.draw_try),
+    .i_draw_try        (u_dut.u_tag.u_dec.draw_try),
     .i_miss_fill       (u_dut.u_tag.sel_miss_fill),
     .i_d_first         (u_dut.u_tag.d_first_r),
     .i_d_hit           (u_dut.u_tag.d_hit_r),
@@ -1339,15 +1339,15 @@ module dbl_formal_top
   logic [EVENTS-1:0] reach_event;
 
   assign reach_event[0] = stores_live && hit_fire;
-  assign reach_event[1] = stores_live && u_dut.u_repl.exec_evict;
+  assign reach_event[1] = stores_live && u_dut.u_repl.u_exec.exec_evict;
   assign reach_event[2] = started_r && awvalid && awready;
   assign reach_event[3] = stores_live && u_dut.rel_done;
   assign reach_event[4] = stores_live && hit_fire && u_dut.u_tag.d_req_r.replay;
   assign reach_event[5] = started_r && rsp_valid && rsp_ready && rsp_last;
   assign reach_event[6] = stores_live && u_dut.maint_retire;
-  assign reach_event[7] = stores_live && u_dut.u_tag.dec_valid_nxt &&
-      (u_dut.u_tag.dec_nxt.kind == DEC_REPLAY_PRIMARY);
-  assign reach_event[8] = stores_live && u_dut.u_tag.fire && u_dut.u_tag.give_up;
+  assign reach_event[7] = stores_live && u_dut.u_tag.u_dec.dec_valid_nxt &&
+      (u_dut.u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_PRIMARY);
+  assign reach_event[8] = stores_live && u_dut.u_tag.fire && u_dut.u_tag.u_dec.give_up;
   assign reach_event[9] = started_r && u_dut.u_tag.fire && u_dut.u_tag.install &&
       (u_dut.u_tag.d_req_r.part == part_t'(1));
 

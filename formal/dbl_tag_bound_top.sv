@@ -186,7 +186,7 @@ module dbl_tag_bound_top
   logic               fire;
   logic [TRIES_W-1:0] tries_r;
 
-  assign draw_try = u_tag.draw_try;
+  assign draw_try = u_tag.u_dec.draw_try;
   assign fire     = u_tag.fire;
 
   always_ff @(posedge i_clk) begin
@@ -204,8 +204,8 @@ module dbl_tag_bound_top
   logic dec_primary;
 
   assign replay_fire = fire && u_tag.is_replay;
-  assign replay_new  = replay_fire && !u_tag.sel_squash && !u_tag.sel_error && u_tag.new_trk;
-  assign dec_primary = u_tag.dec_valid_nxt && (u_tag.dec_nxt.kind == DEC_REPLAY_PRIMARY);
+  assign replay_new  = replay_fire && !u_tag.u_dec.sel_squash && !u_tag.u_dec.sel_error && u_tag.new_trk;
+  assign dec_primary = u_tag.u_dec.dec_valid_nxt && (u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_PRIMARY);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -219,8 +219,8 @@ module dbl_tag_bound_top
   assert property (@(posedge i_clk) !(rst_n && draw_try) || (tries_r < TRIES_W'(4)));
 
   a_give_up_fires :
-  assert property (@(posedge i_clk) !(rst_n && u_tag.give_up) || (fire && u_tag.dec_nxt.uncached &&
-      !u_tag.dec_nxt.install));
+  assert property (@(posedge i_clk) !(rst_n && u_tag.u_dec.give_up) || (fire && u_tag.u_dec.dec_nxt.uncached &&
+      !u_tag.u_dec.dec_nxt.install));
 
   a_try_ends :
   assert property (@(posedge i_clk) !(rst_n && draw_try) || fire || (u_tag.redraw &&
@@ -228,18 +228,18 @@ module dbl_tag_bound_top
 
   // A replay never merges and a replay that misses is its tracker's primary
   a_replay_no_merge :
-  assert property (@(posedge i_clk) !(rst_n && replay_fire) || !u_tag.sel_merge);
+  assert property (@(posedge i_clk) !(rst_n && replay_fire) || !u_tag.u_dec.sel_merge);
 
   a_replay_primary :
-  assert property (@(posedge i_clk) !(rst_n && replay_new) || (u_tag.dec_valid_nxt &&
-      (u_tag.dec_nxt.kind == DEC_REPLAY_PRIMARY) && (u_tag.dec_nxt.trk == u_tag.d_req_r.trk)));
+  assert property (@(posedge i_clk) !(rst_n && replay_new) || (u_tag.u_dec.dec_valid_nxt &&
+      (u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_PRIMARY) && (u_tag.u_dec.dec_nxt.trk == u_tag.d_req_r.trk)));
 
   a_primary_own :
   assert property (@(posedge i_clk) !(rst_n && dec_primary) || (u_tag.is_replay &&
-      (u_tag.dec_nxt.trk == u_tag.d_req_r.trk)));
+      (u_tag.u_dec.dec_nxt.trk == u_tag.d_req_r.trk)));
 
   c_give_up :
-  cover property (@(posedge i_clk) rst_n && u_tag.give_up && fire);
+  cover property (@(posedge i_clk) rst_n && u_tag.u_dec.give_up && fire);
 
   c_replay_primary :
   cover property (@(posedge i_clk) rst_n && replay_new);

@@ -150,6 +150,42 @@ package dbl_pkg;
     rptr_t rptr;
   } meta_t;
 
+  // Metadata RAM word of four entries, words spread over four banks
+  localparam int unsigned META_BANKS  = 4;
+  localparam int unsigned META_LANES  = 4;
+  localparam int unsigned META_ROWS   = ENTRIES / (META_BANKS * META_LANES);
+  localparam int unsigned META_BANK_W = $clog2(META_BANKS);
+  localparam int unsigned META_LANE_W = $clog2(META_LANES);
+  localparam int unsigned META_ROW_W  = (META_ROWS > 1) ? $clog2(META_ROWS) : 1;
+
+  typedef logic [META_BANK_W-1:0] meta_bank_t;
+  typedef logic [META_LANE_W-1:0] meta_lane_t;
+  typedef logic [META_ROW_W-1:0]  meta_row_t;
+  typedef meta_t [META_LANES-1:0] meta_word_t;
+
+  // Entry bits from the bottom: bank, lane in the word, row
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic meta_bank_t meta_bank(input fptr_t fptr);
+    return fptr[META_BANK_W-1:0];
+  endfunction
+
+  function automatic meta_lane_t meta_lane(input fptr_t fptr);
+    return fptr[META_BANK_W+:META_LANE_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The entry is widened by one bit so that the shift also works at the
+  // formal size, where every bank holds a single word at row zero.
+  function automatic meta_row_t meta_row(input fptr_t fptr);
+    logic [FPTR_W:0] wide;
+    wide = {1'b0, fptr};
+    return META_ROW_W'(wide >> (META_BANK_W + META_LANE_W));
+  endfunction
+
+  function automatic logic meta_same_word(input fptr_t a, input fptr_t b);
+    return (meta_bank(a) == meta_bank(b)) && (meta_row(a) == meta_row(b));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Request record from admission to decision
   // ---------------------------------------------------------------------------

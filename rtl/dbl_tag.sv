@@ -181,9 +181,6 @@ module dbl_tag
   logic                          conf_drained;
   logic                          conf_attempt;
   logic                          conf_success;
-  logic                          conf_wait;
-  logic                          choice;
-  dom_t                          conflict_dom_r;
 
   // Draw candidate
   logic                          d_refill_r;
@@ -239,7 +236,7 @@ module dbl_tag
   logic                          pend_push;
   pend_t                         pend_new;
 
-  // Outcome selection
+  // Outcome
   logic                          hit;
   fptr_t                         hit_fptr;
   rptr_t                         hit_loc;
@@ -247,62 +244,19 @@ module dbl_tag
   logic                          pick_skew;
   rptr_t                         claim_loc;
   logic                          is_replay;
-  logic                          op_ci;
-  logic                          op_read;
-  logic                          sel_squash;
-  logic                          sel_error;
-  logic                          sel_merge;
-  logic                          sel_bad;
-  logic                          sel_early;
-  logic                          sel_hit_read;
-  logic                          sel_hit_write;
   logic                          sel_hit_inv;
-  logic                          sel_miss_inv;
   logic                          sel_miss_fill;
-  logic                          fill_draw;
-  logic                          draw_known;
-  logic                          draw_locked;
-  logic                          last_try;
-  logic                          need_dcmd;
-  logic                          need_rcmd;
-  logic                          need_pend;
-  logic                          need_alloc;
-  logic                          outputs_free;
-  logic                          draw_try;
+  logic                          choice;
   logic                          take_on_fire;
   logic                          take_next;
   logic                          install_on_fire;
   logic                          forward;
   logic                          install;
-  logic                          give_up;
   logic                          redraw;
-  logic                          uncached;
   logic                          fire;
   logic                          new_trk;
   logic                          bump_seq;
-  trk_t                          owner_trk;
   fptr_t                         dec_fptr;
-
-  // Output registers
-  seq_t                          seq_r;
-  seq_t                          seq_nxt;
-  logic                          dec_valid_r;
-  logic                          dec_valid_nxt;
-  dec_t                          dec_r;
-  dec_t                          dec_nxt;
-  logic                          rcmd_valid_r;
-  logic                          rcmd_load;
-  rcmd_t                         rcmd_r;
-  rcmd_t                         rcmd_nxt;
-  logic                          dcmd_valid_r;
-  logic                          dcmd_load;
-  dcmd_t                         dcmd_r;
-  dcmd_t                         dcmd_nxt;
-  logic                          credit_valid_r;
-  logic                          credit_valid_nxt;
-  part_t                         credit_part_r;
-  events_t                       events_r;
-  events_t                       events_nxt;
 
   // ---------------------------------------------------------------------------
   // Tag RAM array
@@ -449,7 +403,7 @@ module dbl_tag
   assign conf_start = d_valid_r && !d_stale_r && sel_miss_fill && !d_empty_r && d_conflict_r &&
       d_known_r && !conf_busy && !conf_done;
   assign conf_clear = fire && conf_done;
-  assign conf_drained = (pend_valid_r == '0) && !rcmd_valid_r && i_repl_quiet;
+  assign conf_drained = (pend_valid_r == '0) && !o_rcmd_valid && i_repl_quiet;
 
   dbl_tag_conf u_conf (
       .i_clk        (i_clk),
@@ -678,7 +632,7 @@ module dbl_tag
     for (int t = 0; t < TRACKERS; t++) begin
       o_search_pin[t] = (pin_match_r && (pin_trk_r == trk_t'(t))) ||
           (d_valid_r && !d_first_r && ((d_search_r.match && (d_search_r.trk == trk_t'(t))) ||
-           (d_fwd_alloc_r && (dec_r.trk == trk_t'(t)))));
+           (d_fwd_alloc_r && (o_dec.trk == trk_t'(t)))));
     end
   end
 
@@ -721,67 +675,72 @@ module dbl_tag
   assign claim_loc = conf_done ? conf_loc : (pick_skew ? d_first_loc_r[1] : d_first_loc_r[0]);
 
   // ---------------------------------------------------------------------------
-  // Outcome
+  // Outcome and output registers
   // ---------------------------------------------------------------------------
 
   assign is_replay = d_req_r.replay;
-  assign op_ci = d_req_r.op == OP_CLEAN_INV;
-  assign op_read = d_req_r.op == OP_READ;
 
-  // Cases in priority order
-  assign sel_squash = is_replay && (d_search.squash || d_fwd_primary_r);
-  assign sel_error = is_replay && !sel_squash && d_req_r.err;
-  assign sel_merge = !is_replay && (d_search.match || d_fwd_alloc_r);
-  assign sel_bad = !sel_squash && !sel_error && !sel_merge && d_req_r.malformed;
-  assign sel_early = sel_squash || sel_error || sel_merge || sel_bad;
-  assign sel_hit_read = !sel_early && hit && op_read;
-  assign sel_hit_write = !sel_early && hit && !op_read && !op_ci;
-  assign sel_hit_inv = !sel_early && hit && op_ci;
-  assign sel_miss_inv = !sel_early && !hit && op_ci;
-  assign sel_miss_fill = !sel_early && !hit && !op_ci;
-
-  // Draw for a miss that can install, after a relocation into the way left
-  // A running engine holds the decision even when its partition has lost
-  // every region meanwhile, and so does a choice whose region has gone.
-  assign conf_wait = sel_miss_fill &&
-      (conf_lost || (!conf_done && (conf_busy || (d_conflict_r && !d_empty_r))));
-  assign choice = sel_miss_fill && conf_choice;
-  assign fill_draw = sel_miss_fill && !d_empty_r &&
-      (conf_reloc || (!conf_busy && !conf_done && !d_conflict_r));
-  assign draw_known = !sel_miss_fill || d_known_r;
-  assign draw_locked = d_cand_locked_r;
-  assign last_try = d_tries_r == TRY_W'(DRAW_TRIES - 1);
-
-  // Outputs each case needs
-  assign need_dcmd = sel_error || sel_bad || sel_hit_read || sel_hit_write;
-  assign need_rcmd = sel_hit_write || sel_hit_inv || fill_draw || choice;
-  assign need_pend = sel_hit_inv || fill_draw || choice;
-  assign need_alloc = !is_replay && (sel_hit_inv || sel_miss_inv || sel_miss_fill);
-
-  // Outcomes that do not read the tags may fire on stale compare results
-  // A resolved conflict no longer reads the compare results.
-  assign outputs_free = d_valid_r && (!d_stale_r || sel_early || (sel_miss_fill && conf_done)) &&
-      (!need_dcmd || !dcmd_valid_r || i_dcmd_ready) &&
-      (!need_rcmd || !rcmd_valid_r || i_rcmd_ready) &&
-      (!need_pend || !pend_full) &&
-      (!need_alloc || i_alloc_ok);
-
-  // A draw is taken only when the install could fire, so a blocked output never wastes one.
-  // Only a new generator key or bitmap empties the queue under a registered candidate.
-  assign take_on_fire = draw_known && fill_draw && d_cand_valid_r && i_draw_valid;
-  assign install_on_fire = (take_on_fire && !draw_locked) || choice;
-  assign draw_try = outputs_free && take_on_fire;
-  assign install = (draw_try && !draw_locked) || (outputs_free && choice);
-  assign give_up = draw_try && draw_locked && last_try;
-  assign redraw = draw_try && draw_locked && !last_try;
-  assign fire = outputs_free && draw_known && !conf_wait && (!fill_draw || install || give_up);
-  assign uncached = sel_miss_fill && !install;
-  assign o_draw_take = draw_try || conf_take;
-
-  assign new_trk = sel_hit_inv || sel_miss_inv || sel_miss_fill;
-  assign bump_seq = sel_hit_inv || install;
-  assign owner_trk = is_replay ? d_req_r.trk : i_alloc_trk;
-  assign dec_fptr = install ? (choice ? conf_fptr : d_cand_fptr_r) : hit_fptr;
+  dbl_tag_dec #(
+      .DRAW_TRIES(DRAW_TRIES)
+  ) u_dec (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_valid          (d_valid_r),
+      .i_stale          (d_stale_r),
+      .i_req            (d_req_r),
+      .i_search         (d_search),
+      .i_fwd_alloc      (d_fwd_alloc_r),
+      .i_fwd_primary    (d_fwd_primary_r),
+      .i_hit            (hit),
+      .i_hit_fptr       (hit_fptr),
+      .i_hit_loc        (hit_loc),
+      .i_claim_loc      (claim_loc),
+      .i_empty          (d_empty_r),
+      .i_conflict       (d_conflict_r),
+      .i_known          (d_known_r),
+      .i_cand_valid     (d_cand_valid_r),
+      .i_cand_fptr      (d_cand_fptr_r),
+      .i_cand_locked    (d_cand_locked_r),
+      .i_tries          (d_tries_r),
+      .i_draw_valid     (i_draw_valid),
+      .o_draw_take      (o_draw_take),
+      .i_conf_busy      (conf_busy),
+      .i_conf_done      (conf_done),
+      .i_conf_reloc     (conf_reloc),
+      .i_conf_choice    (conf_choice),
+      .i_conf_lost      (conf_lost),
+      .i_conf_fptr      (conf_fptr),
+      .i_conf_take      (conf_take),
+      .i_conf_attempt   (conf_attempt),
+      .i_conf_success   (conf_success),
+      .i_pend_full      (pend_full),
+      .i_alloc_ok       (i_alloc_ok),
+      .i_alloc_trk      (i_alloc_trk),
+      .o_fire           (fire),
+      .o_install        (install),
+      .o_install_on_fire(install_on_fire),
+      .o_take_on_fire   (take_on_fire),
+      .o_choice         (choice),
+      .o_hit_inv        (sel_hit_inv),
+      .o_miss_fill      (sel_miss_fill),
+      .o_redraw         (redraw),
+      .o_new_trk        (new_trk),
+      .o_bump_seq       (bump_seq),
+      .o_fptr           (dec_fptr),
+      .o_dec_valid      (o_dec_valid),
+      .o_dec            (o_dec),
+      .o_rcmd_valid     (o_rcmd_valid),
+      .i_rcmd_ready     (i_rcmd_ready),
+      .o_rcmd           (o_rcmd),
+      .o_dcmd_valid     (o_dcmd_valid),
+      .i_dcmd_ready     (i_dcmd_ready),
+      .o_dcmd           (o_dcmd),
+      .o_credit_valid   (o_credit_valid),
+      .o_credit_part    (o_credit_part),
+      .o_events         (o_events),
+      .o_conflict_valid (o_conflict_valid),
+      .o_conflict_dom   (o_conflict_dom)
+  );
 
   // Pending entry
   assign pend_push = fire && bump_seq;
@@ -790,146 +749,12 @@ module dbl_tag
   assign pend_new.loc = install ? claim_loc : hit_loc;
 
   // ---------------------------------------------------------------------------
-  // Output records
-  // ---------------------------------------------------------------------------
-
-  assign seq_nxt = seq_r + 1'b1;
-
-  always_comb begin
-    dec_valid_nxt    = fire && (is_replay || sel_merge || new_trk);
-
-    dec_nxt          = '0;
-    dec_nxt.kind     = DEC_REPLAY_DONE;
-    dec_nxt.trk      = d_req_r.trk;
-    dec_nxt.slot     = d_req_r.slot;
-    dec_nxt.op       = d_req_r.op;
-    dec_nxt.addr     = d_req_r.addr;
-    dec_nxt.dom      = d_req_r.dom;
-    dec_nxt.id       = d_req_r.id;
-    dec_nxt.part     = d_req_r.part;
-    dec_nxt.full     = d_req_r.full;
-    dec_nxt.hit      = sel_hit_inv;
-    dec_nxt.install  = install;
-    dec_nxt.uncached = uncached;
-    dec_nxt.fptr     = dec_fptr;
-    dec_nxt.seq      = bump_seq ? seq_nxt : seq_r;
-    if (sel_squash) begin
-      dec_nxt.kind = DEC_REPLAY_SQUASH;
-    end else if (sel_merge) begin
-      dec_nxt.kind = DEC_MERGE;
-      dec_nxt.trk  = d_fwd_alloc_r ? dec_r.trk : d_search.trk;
-    end else if (new_trk) begin
-      dec_nxt.kind = is_replay ? DEC_REPLAY_PRIMARY : DEC_ALLOC;
-      dec_nxt.trk  = owner_trk;
-    end
-  end
-
-  always_comb begin
-    rcmd_load      = fire && (sel_hit_write || sel_hit_inv || install);
-
-    rcmd_nxt       = '0;
-    rcmd_nxt.kind  = install ? RC_INSTALL : (sel_hit_inv ? RC_INVALIDATE : RC_SET_DIRTY);
-    rcmd_nxt.seq   = bump_seq ? seq_nxt : seq_r;
-    rcmd_nxt.trk   = owner_trk;
-    rcmd_nxt.fptr  = dec_fptr;
-    rcmd_nxt.rptr  = install ? claim_loc : hit_loc;
-    rcmd_nxt.addr  = d_req_r.addr;
-    rcmd_nxt.dom   = d_req_r.dom;
-    rcmd_nxt.dirty = sel_hit_write || (install && !op_read && d_req_r.full);
-    rcmd_nxt.write = install && !op_read && d_req_r.full;
-    rcmd_nxt.slot  = d_req_r.slot;
-    rcmd_nxt.id    = d_req_r.id;
-    rcmd_nxt.op    = d_req_r.op;
-  end
-
-  always_comb begin
-    dcmd_load        = fire && need_dcmd;
-
-    dcmd_nxt         = '0;
-    dcmd_nxt.kind    = sel_hit_read ? DC_READ : (sel_hit_write ? DC_WRITE : DC_RESPOND);
-    dcmd_nxt.fptr    = hit_fptr;
-    dcmd_nxt.slot    = d_req_r.slot;
-    dcmd_nxt.id      = d_req_r.id;
-    dcmd_nxt.op      = d_req_r.op;
-    // A malformed waiter behind a failed read still gets REQ_ERR, because its
-    // answer must not depend on memory
-    dcmd_nxt.status  = d_req_r.malformed ? RSP_REQ_ERR : (sel_error ? RSP_MEM_ERR : RSP_OKAY);
-    dcmd_nxt.seq     = seq_r;
-    dcmd_nxt.respond = sel_hit_write;
-  end
-
-  assign credit_valid_nxt = fire && !is_replay && (sel_merge || sel_bad || sel_hit_read ||
-      sel_hit_write);
-
-  always_comb begin
-    events_nxt          = '0;
-    // Hits and misses are counted once, at a request's first decision
-    events_nxt.hit      = fire && !is_replay && (sel_hit_read || sel_hit_write || sel_hit_inv);
-    events_nxt.miss     = fire && !is_replay && !d_req_r.malformed
-                        && (sel_merge || sel_miss_inv || sel_miss_fill);
-    events_nxt.install  = fire && install;
-    events_nxt.conflict = fire && sel_miss_fill && conf_done && !conf_reloc;
-    events_nxt.reloc_attempt = conf_attempt;
-    events_nxt.reloc_success = conf_success;
-    events_nxt.uncached = fire && uncached;
-    events_nxt.stash    = fire && !is_replay && !d_req_r.malformed && (d_req_r.op == OP_STASH);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Output registers
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seq_r          <= '0;
-      dec_valid_r    <= 1'b0;
-      rcmd_valid_r   <= 1'b0;
-      dcmd_valid_r   <= 1'b0;
-      credit_valid_r <= 1'b0;
-      events_r       <= '0;
-    end else begin
-      if (fire && bump_seq) seq_r <= seq_nxt;
-      dec_valid_r    <= dec_valid_nxt;
-      credit_valid_r <= credit_valid_nxt;
-      events_r       <= events_nxt;
-      if (rcmd_load) rcmd_valid_r <= 1'b1;
-      else if (i_rcmd_ready) rcmd_valid_r <= 1'b0;
-      if (dcmd_load) dcmd_valid_r <= 1'b1;
-      else if (i_dcmd_ready) dcmd_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (dec_valid_nxt) dec_r <= dec_nxt;
-    if (rcmd_load) rcmd_r <= rcmd_nxt;
-    if (dcmd_load) dcmd_r <= dcmd_nxt;
-    if (credit_valid_nxt) credit_part_r <= d_req_r.part;
-    if (events_nxt.conflict) conflict_dom_r <= d_req_r.dom;
-  end
-
-  assign o_dec_valid    = dec_valid_r;
-  assign o_dec          = dec_r;
-  assign o_rcmd_valid   = rcmd_valid_r;
-  assign o_rcmd         = rcmd_r;
-  assign o_dcmd_valid   = dcmd_valid_r;
-  assign o_dcmd         = dcmd_r;
-  assign o_credit_valid = credit_valid_r;
-  assign o_credit_part  = credit_part_r;
-  assign o_events       = events_r;
-  assign o_conflict_valid = events_r.conflict;
-  assign o_conflict_dom   = conflict_dom_r;
-
-  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic rcmd_stall;
-  logic dcmd_stall;
   logic pend_head_valid;
 
-  assign rcmd_stall      = o_rcmd_valid && !i_rcmd_ready;
-  assign dcmd_stall      = o_dcmd_valid && !i_dcmd_ready;
   assign pend_head_valid = pend_valid_r[pend_head_r];
 
   a_pend_overflow :
@@ -950,38 +775,12 @@ module dbl_tag
   a_move_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_move |-> !rd_d_r);
 
-  a_rcmd_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rcmd_stall |=> o_rcmd_valid);
-
-  a_rcmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rcmd_stall |=> $stable(o_rcmd));
-
-  a_dcmd_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dcmd_stall |=> o_dcmd_valid);
-
-  a_dcmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dcmd_stall |=> $stable(o_dcmd));
-
-  a_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_draw_take |-> i_draw_valid);
-
-  a_take_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) draw_try |-> d_known_r);
-
-  a_conf_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) conf_busy || conf_lost |->
-      !fire && !draw_try);
-
   a_conf_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) conf_start |-> d_known_r);
 
   a_choice_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fire && choice |->
       i_part_bitmap[d_req_r.part][conf_fptr[FPTR_W-1-:REGION_W]]);
-
-  a_alloc_ok :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_valid_r && !d_stale_r && need_alloc |->
-      i_alloc_ok);
 `endif
 
 endmodule

@@ -238,7 +238,7 @@ bind dbl_top dbl_cov u_cov (
     .i_dec_valid      (dec_valid),
     .i_dec            (dec),
     .i_fire           (u_tag.fire),
-    .i_give_up        (u_tag.give_up),
+    .i_give_up        (u_tag.u_dec.give_up),
     .i_choice         (u_tag.choice),
     .i_tag_events     (tag_events),
     .i_dcmd_valid     (dec_dcmd_valid),

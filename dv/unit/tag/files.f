@@ -4,4 +4,5 @@
 rtl/dbl_tag_ram.sv
 rtl/dbl_tag_cmp.sv
 rtl/dbl_tag_conf.sv
+rtl/dbl_tag_dec.sv
 rtl/dbl_tag.sv

@@ -1403,7 +1403,7 @@ module tag_tb;
     want(seen_dec.size() == 1 && seen_events.conflict, $sformatf("%s: one conflict decision",
                                                                  label));
     pair_sync_pend();
-    model_seq = u_dut.seq_r;
+    model_seq = u_dut.u_dec.seq_r;
   endtask
 
   task automatic test_choice_region();
