@@ -674,7 +674,7 @@ IRQ_STATUS/ENABLE   3      KEY_REQUEST       0         A refresh waits for a com
 PART_REGIONS[p]     15:0   REGIONS           note 1    Regions owned by partition p
 PART_WEIGHT[p]      3:0    WEIGHT            1         Grants per round, 1 to 15
 PART_MIN[p]         5:0    MIN               0         Trackers and miss entries reserved, section 8.2
-PART_MAX[p]         5:0    MAX               TRACKERS  Trackers partition p may hold, 1 to TRACKERS
+PART_MAX[p]         5:0    MAX               TRACKERS  Trackers partition p may hold, 1 to TRACKERS, section 8.2
 DOMAIN_PART[d]      3:0    PARTITION         0         Partition of domain d
 ==================  =====  ================  ========  ============================================
 
@@ -705,7 +705,8 @@ partitions whose queue head may be admitted. In each round a partition
 receives up to ``WEIGHT`` grants. Within a partition's grant, its replays
 (section 8.2) and the walker's operations charged to it (section 8.4) are
 taken ahead of its new requests. Each takes one of the partition's grants, so
-one partition's replays never take another partition's share.
+one partition's replays never take another partition's share. A partition
+admits at most one replay every two cycles.
 
 The search of each round starts after the partition last granted a miss
 entry that no minimum reserves, and a grant that takes a miss entry reserved
@@ -731,7 +732,8 @@ order once the request ahead of them has been answered. Partition ``p`` holds
 ``E[p] < MAX[p] + MISS_ENTRIES - TRACKERS`` and either ``E[p] < MIN[p]`` or
 the free miss entries exceed the sum over all partitions of
 ``max(MIN[q] - E[q], 0)``. A miss entry freed in cycle ``t`` can be taken by
-an admission in cycle ``t + 2``.
+an admission in cycle ``t + 2``. A change of a minimum takes effect for the
+shared miss entries within three cycles of the write's access phase.
 
 A miss entry that reads memory (an installing or uncached Read, and a partial
 Write or Stash that misses) binds a tracker when its AR is issued and frees
