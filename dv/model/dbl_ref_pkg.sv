@@ -75,17 +75,23 @@ package dbl_ref_pkg;
     return (v << s) | (v >> (42 - s));
   endfunction
 
-  function automatic logic [41:0] perm(ref_key_t k, logic [7:0] t, logic [41:0] x);
-    logic [41:0] ts;
+  // The high key word enters the even rounds only
+  function automatic logic [41:0] round_key(ref_key_t k, logic [41:0] ts, int r);
     logic [41:0] kh;
     logic [41:0] rk;
+    kh = {k[63:42], k[63:44]};
+    rk = rotl42(k[41:0], 7 * r) ^ rotl42(ts, 5 * r) ^ RC[r];
+    if (r % 2 == 0) rk = rk ^ rotl42(kh, 13 * r);
+    return rk;
+  endfunction
+
+  function automatic logic [41:0] perm(ref_key_t k, logic [7:0] t, logic [41:0] x);
+    logic [41:0] ts;
     logic [41:0] y;
     ts = {t[1:0], t, t, t, t, t};
-    kh = {k[63:42], k[63:44]};
     y  = x;
     for (int r = 0; r < 6; r++) begin
-      rk = rotl42(k[41:0], 7 * r) ^ rotl42(kh, 13 * r) ^ rotl42(ts, 5 * r) ^ RC[r];
-      y  = y ^ rk;
+      y = y ^ round_key(k, ts, r);
       for (int j = 0; j < 14; j++) y[3*j+:3] = SBOX[y[3*j+:3]];
       y = y ^ rotl42(y, 7) ^ rotl42(y, 19);
     end
@@ -102,17 +108,13 @@ package dbl_ref_pkg;
   // Inverse of perm, used to make addresses that index chosen sets
   function automatic logic [41:0] perm_inv(ref_key_t k, logic [7:0] t, logic [41:0] y);
     logic [41:0] ts;
-    logic [41:0] kh;
-    logic [41:0] rk;
     logic [41:0] x;
     ts = {t[1:0], t, t, t, t, t};
-    kh = {k[63:42], k[63:44]};
     for (int r = 5; r >= 0; r--) begin
       x = '0;
       foreach (LINV_ROT[i]) x = x ^ rotl42(y, LINV_ROT[i]);
       for (int j = 0; j < 14; j++) x[3*j+:3] = SBOX_INV[x[3*j+:3]];
-      rk = rotl42(k[41:0], 7 * r) ^ rotl42(kh, 13 * r) ^ rotl42(ts, 5 * r) ^ RC[r];
-      y  = x ^ rk;
+      y = x ^ round_key(k, ts, r);
     end
     return y;
   endfunction

@@ -188,12 +188,16 @@ def main():
         print(f"FAIL index_stats: {error}")
         return 1
 
-    # Keys that differ by a 64-bit word of period two (all ones, 0x55..55,
-    # 0xAA..AA) give the same function, so no pair below is such a pair.
+    # Random pairs, then a random key beside each key that differs from it by
+    # a word of period two, which a schedule adding the high key word in every
+    # round would map to the same function
     key_pairs = [(0, 1)]
     for _ in range(args.keys - 1):
         key_pairs.append(tuple(int(k) for k in rng.integers(0, 1 << 63, size=2, dtype=np.uint64)
                                * np.uint64(2) + np.uint64(1)))
+    base = int(rng.integers(0, 1 << 63, dtype=np.uint64)) * 2 + 1
+    period_two = [(base, base ^ diff) for diff in spec.PERIOD_TWO_KEYS]
+    key_pairs += period_two
     domains = (0x00, 0x5A, 0xFF)
 
     cases = []
@@ -202,11 +206,14 @@ def main():
             for pattern in PATTERNS:
                 cases.append((pair_number, pair, domain, pattern))
 
-    # Three tests per case and size share the family-wise level
-    tests = len(cases) * len(SET_COUNTS) * 3
+    # Three tests per case and size, and one equal-index count per case and
+    # size of a period-two pair, share the family-wise level
+    equal_tests = len(period_two) * len(domains) * len(PATTERNS) * len(SET_COUNTS)
+    tests = len(cases) * len(SET_COUNTS) * 3 + equal_tests
     alpha = FAMILY_ALPHA / tests
     dfs = {f"uniform {sets}": sets - 1 for sets in SET_COUNTS}
     dfs["independence"] = (GRID - 1) ** 2
+    dfs["equal index"] = 1
     critical = {name: chi2_critical(df, alpha) for name, df in dfs.items()}
     print(f"index_stats: {len(cases)} cases of {args.count} addresses, seed {args.seed}, "
           f"{tests} tests at {alpha:.3g} each ({FAMILY_ALPHA:g} family-wise)")
@@ -215,6 +222,7 @@ def main():
 
     failures = 0
     worst = {}
+    equal_counts = []
     for pair_number, (key0, key1), domain, pattern in cases:
         inputs = addresses(pattern, args.count, rng)
         outputs = [perm_array(key0, domain, inputs), perm_array(key1, domain, inputs)]
@@ -230,6 +238,15 @@ def main():
             np.add.at(table, (index[0] // group, index[1] // group), 1)
             results.append(("joint", independence_statistic(table), (GRID - 1) ** 2,
                             critical["independence"]))
+
+            # Addresses that take the same set under both keys, against the
+            # 1/sets of two unrelated functions
+            if (key0, key1) in period_two:
+                same = int(np.count_nonzero(index[0] == index[1]))
+                expected = args.count / sets
+                statistic = (same - expected) ** 2 / (expected * (1.0 - 1.0 / sets))
+                results.append(("same", statistic, 1, critical["equal index"]))
+                equal_counts.append(same / args.count)
             label = f"keys {pair_number} domain {domain:02x} {pattern:11s} sets {sets:4d}"
             line = "  ".join(f"{name} {value:8.1f}" for name, value, _, _ in results)
             bad = [name for name, value, _, limit in results if value > limit]
@@ -242,6 +259,11 @@ def main():
 
     for (sets, name), ratio in sorted(worst.items()):
         print(f"  largest statistic over critical value, sets {sets:4d} {name}: {ratio:.3f}")
+    print(f"  period-two key pairs: {len(equal_counts)} tests, largest fraction of equal "
+          f"indices {max(equal_counts):.5f}")
+    if len(equal_counts) != equal_tests:
+        print(f"FAIL index_stats: {len(equal_counts)} equal-index tests run, {equal_tests} planned")
+        return 1
     print(f"index_stats: {tests - failures} of {tests} tests below the critical value, "
           f"{time.time() - start:.1f} s")
     if failures:

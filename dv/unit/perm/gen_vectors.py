@@ -56,11 +56,26 @@ def key_high(key):
     return (top22 << 20) | top20
 
 
+# The high key word enters the even rounds only
 def round_key(key, tweak, rnd):
-    return (rotl(key & MASK, ROT_KEY_LO * rnd)
-            ^ rotl(key_high(key), ROT_KEY_HI * rnd)
-            ^ rotl(tweak_spread(tweak), ROT_TWEAK * rnd)
-            ^ ROUND_CONSTANTS[rnd])
+    value = (rotl(key & MASK, ROT_KEY_LO * rnd)
+             ^ rotl(tweak_spread(tweak), ROT_TWEAK * rnd)
+             ^ ROUND_CONSTANTS[rnd])
+    if rnd % 2 == 0:
+        value ^= rotl(key_high(key), ROT_KEY_HI * rnd)
+    return value
+
+
+# Key differences that cancel when the high key word enters every round
+PERIOD_TWO_KEYS = [0x5555555555555555, 0xAAAAAAAAAAAAAAAA, 0xFFFFFFFFFFFFFFFF]
+
+
+def schedule_column(key_bit):
+    """Key-dependent part of the six round keys for one key bit, as one integer."""
+    column = 0
+    for rnd in range(ROUNDS):
+        column |= (round_key(1 << key_bit, 0, rnd) ^ round_key(0, 0, rnd)) << (WIDTH * rnd)
+    return column
 
 
 def sbox_layer(value):
@@ -82,10 +97,10 @@ def perm(key, tweak, value):
     return value
 
 
-def gf2_rank(rows):
+def gf2_rank(rows, width=WIDTH):
     rank = 0
     rows = list(rows)
-    for bit in range(WIDTH):
+    for bit in range(width):
         pivot = next((i for i in range(rank, len(rows)) if rows[i] >> bit & 1), None)
         if pivot is None:
             continue
@@ -113,6 +128,18 @@ def self_check():
     outputs = {perm(0x0123456789ABCDEF, 0x5A, x) for x in range(1 << 12)}
     if len(outputs) != 1 << 12:
         errors.append("permutation collides on 4096 inputs")
+
+    # Every key bit changes the round keys in its own way, so no two keys
+    # share the six round keys
+    rank = gf2_rank([schedule_column(i) for i in range(64)], ROUNDS * WIDTH)
+    if rank != 64:
+        errors.append(f"key schedule rank {rank}, expected 64")
+
+    # Keys that differ by a period-two word give different functions
+    for key in (0, 0x0123456789ABCDEF):
+        for diff in PERIOD_TWO_KEYS:
+            if all(perm(key, 0, x) == perm(key ^ diff, 0, x) for x in range(16)):
+                errors.append(f"keys {key:016x} and {key ^ diff:016x} give the same function")
     return errors
 
 
@@ -127,6 +154,16 @@ def corner_values(rng):
     for x in inputs:
         triples.append((0, 0, x))
         triples.append(((1 << 64) - 1, 0xFF, x))
+
+    # A random key beside the three keys that differ from it by a period-two
+    # word, each at the same tweak and input
+    key = rng.getrandbits(64)
+    for _ in range(4):
+        tweak = rng.getrandbits(8)
+        x = rng.getrandbits(WIDTH)
+        triples.append((key, tweak, x))
+        for diff in PERIOD_TWO_KEYS:
+            triples.append((key ^ diff, tweak, x))
     return triples
 
 

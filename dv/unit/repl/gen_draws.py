@@ -48,8 +48,9 @@ def permute(key, tweak, value):
         spread |= tweak << (8 * i)
     high = (((key >> 42) & ((1 << 22) - 1)) << 20) | ((key >> 44) & ((1 << 20) - 1))
     for rnd in range(ROUNDS):
-        round_key = (rotl(key & MASK, 7 * rnd) ^ rotl(high, 13 * rnd)
-                     ^ rotl(spread, 5 * rnd) ^ ROUND_CONSTANTS[rnd])
+        round_key = rotl(key & MASK, 7 * rnd) ^ rotl(spread, 5 * rnd) ^ ROUND_CONSTANTS[rnd]
+        if rnd % 2 == 0:
+            round_key ^= rotl(high, 13 * rnd)
         value ^= round_key
         value = sum(SBOX[(value >> (3 * j)) & 7] << (3 * j) for j in range(WIDTH // 3))
         value = value ^ rotl(value, 7) ^ rotl(value, 19)
