@@ -50,7 +50,7 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 OPENROAD_EXE   = /usr/local/bin/laypnr
 PNR_CMD        = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(OPENROAD_EXE) \
-                 NUM_CORES=$(THREADS)
+                 NUM_CORES=$(PNR_THREADS)
 
 # ------------------------------------------------------------------------------
 # Equivalence
