@@ -217,42 +217,70 @@ model:
 # Synthesis
 # ------------------------------------------------------------------------------
 
-# $(1) file list, $(2) output folder
+# $(1) file list, $(2) output folder, $(3) top, $(4) unit instances, $(5) 1
+# to fail on negative slack
 define synthesize
 @mkdir -p $(2)
 @test -d $(ASAP7_LIB) || { echo "synth: FAIL, no ASAP7 libraries in $(ASAP7_LIB)"; exit 1; }
-@rm -f $(2)/*.rpt
+@rm -f $(2)/*.rpt $(2)/$(3).v
 @set -o pipefail; \
-SYN_TOP=$(TOP) SYN_FLIST=$(1) SYN_SDC=syn/dbl_top.sdc SYN_OUT=$(2) \
+SYN_TOP=$(3) SYN_FLIST=$(1) SYN_SDC=syn/dbl_top.sdc SYN_OUT=$(2) \
 SYN_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(SYNTH_DONT_USE)" \
-SYN_UNITS="$(UNIT_INSTANCES)" SYN_THREADS=$(THREADS) PRE_PLACEMENT=1 \
+SYN_UNITS="$(4)" SYN_THREADS=$(THREADS) PRE_PLACEMENT=1 \
 $(SYNTH_CMD) 2>&1 | tee $(2)/synth.log | \
 awk -v dir=$(2) '/^#### report /{ file = dir "/" $$3 ".rpt"; next } \
-                 file { print > file; next } { print }'
-@for report in summary cells memories timing $(addprefix timing_,$(UNIT_INSTANCES)); do \
-  test -s $(2)/$$report.rpt || { echo "synth: FAIL, report $$report missing"; exit 1; }; \
+                 file { print > file; next } { print }' > $(2)/synth.out || \
+  { tail -20 $(2)/synth.out; echo "synth $(3): FAIL, see $(2)/synth.log"; exit 1; }
+@for report in summary cells memories timing $(addprefix timing_,$(4)); do \
+  test -s $(2)/$$report.rpt || { echo "synth $(3): FAIL, report $$report missing"; exit 1; }; \
 done
+@test -s $(2)/$(3).v || { echo "synth $(3): FAIL, no netlist"; exit 1; }
 @cat $(2)/summary.rpt
-@awk '/^worst slack/ { found = 1; if ($$3 < 0) { print "synth: FAIL, clock missed by " (-$$3) " ps"; exit 1 } } \
+@awk -v gate=$(5) '/^worst slack/ { found = 1; if ($$3 < 0 && gate) { print "synth: FAIL, clock missed by " (-$$3) " ps"; exit 1 } } \
       END { if (!found) { print "synth: FAIL, no worst slack in the summary"; exit 1 } }' $(2)/summary.rpt
 endef
 
 synth:
-	$(call synthesize,$(FULL_LIST),$(BUILD)/syn)
+	$(call synthesize,$(FULL_LIST),$(BUILD)/syn,$(TOP),$(UNIT_INSTANCES),1)
 
 synth-layout:
-	$(call synthesize,$(LAYOUT_LIST),$(BUILD)/syn-layout)
+	$(call synthesize,$(LAYOUT_LIST),$(BUILD)/syn-layout,$(TOP),$(UNIT_INSTANCES),1)
 
 # ------------------------------------------------------------------------------
 # Layout
 # ------------------------------------------------------------------------------
 
-# The 128 KB build through the stock flow, from the synthesized netlist
-pnr: synth-layout
-	@mkdir -p $(BUILD)/pnr
-	$(PNR_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/syn-layout/$(TOP).v
+# The 128 KB build is laid out unit by unit, each unit synthesized from the
+# layout file list with itself as the top. make pnr runs every unit, and
+# UNIT=name runs one. A unit fails on its own routed reports (syn/report.py),
+# and its synthesis slack is only reported, because layout repairs it.
+PNR_UNITS   := dbl_ingress dbl_idx dbl_tag dbl_repl dbl_mshr dbl_data dbl_csr
+UNIT        ?= $(PNR_UNITS)
+PNR_BUILD   := $(BUILD)/pnr
+PNR_THREADS ?= 4
+PNR_TABLE   ?= doc/synthesis.rst
+FLOW_DIRS   := results logs reports objects
+
+.PHONY: pnr-report
+
+pnr: $(addprefix pnr-,$(UNIT))
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@python3 syn/report.py table --doc $(PNR_TABLE) \
+	  $(addprefix $(PNR_BUILD)/,$(PNR_UNITS))
+
+pnr-%: FORCE
+	@test -n "$(filter $*,$(PNR_UNITS))" || { echo "pnr $*: FAIL, not a unit"; exit 1; }
+	$(call synthesize,$(LAYOUT_LIST),$(PNR_BUILD)/$*/syn,$*,,0)
+	@rm -rf $(addprefix $(PNR_BUILD)/$*/,$(FLOW_DIRS) flow.log)
+	@echo "pnr $*: layout, see $(PNR_BUILD)/$*/flow.log"
+	@$(PNR_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
+	  WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$* PRE_PLACEMENT=1 \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_BUILD)/$*/syn/$*.v \
+	  > $(PNR_BUILD)/$*/flow.log 2>&1 || \
+	  { tail -20 $(PNR_BUILD)/$*/flow.log; echo "pnr $*: FAIL, the flow stopped"; exit 1; }
+	@python3 syn/report.py check $(PNR_BUILD)/$*
 
 # ------------------------------------------------------------------------------
 # Conflict rate at full size
