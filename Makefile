@@ -260,6 +260,7 @@ PNR_BUILD   := $(BUILD)/pnr
 PNR_THREADS ?= 4
 PNR_TABLE   ?= doc/synthesis.rst
 FLOW_DIRS   := results logs reports objects
+PLATFORM    := asap7
 
 .PHONY: pnr-report
 
@@ -281,6 +282,18 @@ pnr-%: FORCE
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || \
 	  { tail -20 $(PNR_BUILD)/$*/flow.log; echo "pnr $*: FAIL, the flow stopped"; exit 1; }
 	@python3 syn/report.py check $(PNR_BUILD)/$*
+	@$(call keep_layout,$*)
+
+# A unit that passes has its netlists copied to build/pnr/NAME/signoff, which a
+# later run replaces only when it passes too.
+define keep_layout
+results=$(PNR_BUILD)/$(1)/results/$(PLATFORM)/$(1)/base; keep=$(PNR_BUILD)/$(1)/signoff; \
+rm -rf $$keep && mkdir -p $$keep && \
+cp $(PNR_BUILD)/$(1)/syn/$(1).v $$keep/$(1).synth.v && \
+cp $(PNR_BUILD)/$(1)/syn/summary.rpt $$keep/synth_summary.rpt && \
+for kind in v def sdc spef; do cp $$results/6_final.$$kind $$keep/$(1).routed.$$kind || exit 1; done && \
+cp $(PNR_BUILD)/$(1)/reports/$(PLATFORM)/$(1)/base/6_signoff.rpt $$keep/
+endef
 
 # ------------------------------------------------------------------------------
 # Conflict rate at full size
