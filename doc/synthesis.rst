@@ -10,25 +10,28 @@ clock of 2,500 ps with the constraints of ``syn/dbl_top.sdc``. Inputs arrive
 500 ps after the clock edge and outputs are needed 500 ps before the next one.
 The RAM wrappers place arrays of more than 4,096 bits in the PDK's fakeram and
 fakeregfile macros, and smaller arrays stay in flops. Synthesis builds buffer
-trees for every net with more than twelve loads, so each slack below is the
-static timing of the synthesized netlist with estimated wires and an ideal
-clock. The reset input is not timed before placement.
+trees for every net with more than twelve loads, so each slack of sections 2
+to 6 is the static timing of the synthesized netlist with estimated wires and
+an ideal clock. The reset input is not timed before placement.
 
 Two builds were synthesized, and the figures of sections 2 to 4 and 6 come
-from one run of each on the current RTL:
+from one run of each on the RTL with the registered tracker reserve of
+``dbl_ingress`` (section 5):
 
 - the full-size slice, by ``make synth`` from ``rtl/dbl_full.f``
 - the 128 KB slice, by ``make synth-layout`` from ``rtl/dbl_layout.f``
 
-Cells are counted by the unit instance that holds them. The row ``top`` holds
-the glue of ``dbl_top`` and the logic that synthesis merged across unit
-borders. Slack is in ps, and a path is named by its start and end registers.
+The 128 KB build is also laid out unit by unit (section 7). Cells are
+counted by the unit instance that holds them. The row ``top`` holds the glue
+of ``dbl_top`` and the logic that synthesis merged across unit borders. Slack
+is in ps, and a path is named by its start and end registers.
 
 2. Full-Size Slice
 ==================
 
-The full-size build has 310,184 cells and 466 macros. Its worst slack is
--0.8 ps. The table below gives the figures of each unit from ``make synth``.
+The full-size build has 307,908 cells and 466 macros. Its worst slack is
+-62.6 ps, in ``u_mshr`` (section 6). The table below gives the figures of each
+unit from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -41,49 +44,49 @@ The full-size build has 310,184 cells and 466 macros. Its worst slack is
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 47,700
-     - 7,782
+     - 48,551
+     - 7,891
      - 10 fakeregfile_64x64
-     - -1
-     - ``u_ingress.u_credit.quota_self_r[15]``
+     - 100
+     - ``u_ingress.u_queue.head_read_r[14]``
    * - ``u_idx``
-     - 5,042
+     - 5,138
      - 998
      - none
-     - 374
-     - ``u_idx.g_skew[0].u_perm.stage1_r[13]``
+     - 321
+     - ``u_idx.g_skew[0].u_perm.stage1_r[1]``
    * - ``u_tag``
-     - 46,421
+     - 46,334
      - 3,234
      - 48 fakeram7_2048x39
-     - 128
+     - 149
      - ``u_tag.d_hit_r``
    * - ``u_repl``
-     - 18,990
+     - 18,944
      - 3,553
      - 130 fakeregfile_128x64
-     - 442
-     - ``u_repl.g_bank[3].u_meta.g_macro.g_row[6].g_col[0].g_128x64.u_macro.ren_in``
+     - 337
+     - ``u_repl.g_bank[1].u_meta.g_macro.g_row[1].g_col[0].g_128x64.u_macro.ren_in``
    * - ``u_mshr``
-     - 72,720
-     - 8,636
+     - 72,127
+     - 8,638
      - 7 fakeregfile_32x46
-     - 263
-     - ``u_mshr.u_trk.u_chain.cursor_r[29][1]``
+     - -63
+     - ``u_mshr.u_trk.u_chain.cursor_r[26][3]``
    * - ``u_data``
-     - 94,302
+     - 91,915
      - 11,016
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 425
-     - ``u_data.g_bank[1].g_half[1].u_ram.g_macro.g_row[1].g_col[0].g_256x256.u_macro.addr_in[3]``
+     - 203
+     - ``u_data.g_bank[1].g_half[1].u_ram.g_macro.g_row[1].g_col[0].g_256x256.u_macro.ce_in``
    * - ``u_csr``
-     - 10,922
+     - 10,969
      - 2,413
      - none
-     - 593
+     - 516
      - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 14,087
+     - 13,930
      - 
      - 
      - 
@@ -92,9 +95,9 @@ The full-size build has 310,184 cells and 466 macros. Its worst slack is
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 241,236 cells and 78 macros. Its worst slack is
--36 ps.
-The table below gives the figures of each unit from ``make synth-layout``.
+The 128 KB build has 244,151 cells and 78 macros. Its worst slack is -5.0 ps,
+in ``u_ingress`` (section 6). The table below gives the figures of each unit
+from ``make synth-layout``.
 
 .. list-table::
    :header-rows: 1
@@ -107,49 +110,49 @@ The table below gives the figures of each unit from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 47,278
-     - 7,782
+     - 48,427
+     - 7,891
      - 10 fakeregfile_64x64
-     - -36
-     - ``u_ingress.u_credit.quota_self_r[0]``
+     - -5
+     - ``u_ingress.u_out.out_req_r[20]``
    * - ``u_idx``
-     - 4,864
+     - 5,016
      - 966
      - none
-     - 373
-     - ``u_idx.g_skew[1].u_perm.stage1_r[9]``
+     - 410
+     - ``u_idx.g_skew[0].u_perm.stage1_r[19]``
    * - ``u_tag``
-     - 36,443
+     - 36,745
      - 2,898
      - 24 fakeram7_128x64
-     - 74
+     - 182
      - ``u_tag.d_hit_r``
    * - ``u_repl``
-     - 13,633
+     - 13,992
      - 3,345
      - 6 fakeregfile_128x64
-     - 287
+     - 443
      - ``u_repl.u_draw.gen_count_r[41]``
    * - ``u_mshr``
-     - 71,910
-     - 8,500
+     - 71,888
+     - 8,498
      - 7 fakeregfile_32x46
-     - 178
-     - ``u_mshr.u_trk.u_chain.cursor_r[17][3]``
+     - 126
+     - ``u_mshr.u_trk.u_chain.link_r[31][5]``
    * - ``u_data``
-     - 42,724
+     - 43,929
      - 10,960
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 472
-     - ``u_data.g_bank[0].g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.ce_in``
+     - 605
+     - ``u_data.g_bank[1].g_half[1].u_ram.g_macro.row_r``
    * - ``u_csr``
-     - 10,983
+     - 10,951
      - 2,409
      - none
-     - 658
+     - 581
      - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 13,401
+     - 13,203
      - 
      - 
      - 
@@ -165,13 +168,14 @@ below gives the worst slack of the paths that end in the stage registers of
 =====================================  ==============  =====================
 Stage                                  ``make synth``  ``make synth-layout``
 =====================================  ==============  =====================
-Stage 1, rounds 0 to 2 (``stage1_r``)  724             718
-Stage 2, rounds 3 to 5 (``stage2_r``)  811             834
+Stage 1, rounds 0 to 2 (``stage1_r``)  321             410
+Stage 2, rounds 3 to 5 (``stage2_r``)  817             900
 =====================================  ==============  =====================
 
-Stage 1 starts at the admission output register (``u_ingress.out_req_r``)
-and stage 2 at the stage 1 register. Both stages meet the clock with more
-than a quarter of the period to spare.
+Stage 1 starts at the conflict engine state of ``dbl_tag``
+(``u_tag.u_conf.state_r``) and stage 2 at the tweak register of stage 1
+(``tweak1_r``). Both stages meet the clock with more than an eighth of the
+period to spare.
 
 5. Timing Changes
 =================
@@ -217,6 +221,15 @@ with the same script, constraints and settings.
        side, and the head's Read flag and the room flags are registered.
      - -314, -148
      - 67, 145
+   * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
+     - The sum over all partitions of their unmet minimums is registered
+       (``reserve_r``) a cycle ahead of the quota flags, with the returns of
+       that cycle added exactly and its charge taken off only where the
+       partition was below its minimum. The reserve in use is never below
+       the true one, and shared credits wait two cycles after a minimum
+       changes.
+     - -0.8, -36
+     - 162 (to ``reserve_r``), met
 
 After the read register, the worst path from any input port into
 ``u_mshr`` starts at ``i_axi_bid``, and that is the figure given for it.
@@ -242,11 +255,14 @@ four, and its worst path now has +332 ps. It takes ``u_tag`` at
 128 KB from 19,818 cells to 36,365, mostly for the comparison of the 24
 candidate entries against the entries the 32 trackers hold.
 
+At 128 KB the paths of the tracker reserve are no longer among the ten
+worst endpoints of ``u_ingress``, the last of which has +12 ps.
+
 6. Failing Paths
 ================
 
-The table below lists the paths that miss the clock in the final runs of
-this release, and the paths that missed it in the previous one.
+The table below lists the paths that miss the clock in the runs of sections 2
+and 3, and the paths that missed it in the previous runs.
 
 .. list-table::
    :header-rows: 1
@@ -255,67 +271,142 @@ this release, and the paths that missed it in the previous one.
    * - Path
      - Slack (full, 128 KB)
      - Cause and state
-   * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
-     - -0.8, -36
-     - The tracker quota of each partition compares the free trackers with
-       the sum over all partitions of their unmet minimums, which is formed
-       from the held counts in the same cycle. It became the worst path
-       when the arbiter's search start was changed to stop starving a
-       partition without a minimum. A reserve sum kept up to date by
-       increments would remove the adder tree, and it is not built.
    * - ``u_mshr.r_trk_r`` to ``u_mshr.u_trk.u_chain.cursor_r``
-     - +263, +178
-     - Missed by 127 ps in the previous release. The partial write's own
-       link is now written from the registered tracker index in every cycle
-       its read beat is presented, so the beat handshake no longer reaches
-       the links. One run of the same RTL before the arbiter change gave
-       -83 ps here, so the margin of this path varies with the netlist's
-       buffering.
-   * - ``u_ingress.u_arb.room_one_r``
+     - -62.6, +126 or more
+     - The partial write's link is written from the registered tracker
+       index, which fans out through about forty levels of buffer trees and
+       chain selects to the cursors of all 32 trackers. The path had +263 ps
+       in the previous full-size run on RTL that differs only in
+       ``dbl_ingress``, so its margin moves with the buffering of the flat
+       netlist. Laid out alone at 128 KB, ``dbl_mshr`` meets the clock
+       (section 7). It is not fixed in the RTL yet.
+   * - ``u_ingress.u_pool.u_internal.count_r`` to
+       ``u_ingress.u_out.out_req_r`` and ``u_ingress.u_out.skid_req_r``
+     - +100 or more, -5.0
+     - The count of the internal slot pool selects, through about thirty
+       levels, the record that the output stage loads. Four endpoints miss
+       by up to 5 ps at 128 KB. It became the worst path of the unit once
+       the tracker reserve was registered, and it is not fixed in the RTL
+       yet.
+   * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
      - met
-     - Missed by 8 ps in the previous release. The room flags are formed
-       for no grant, a one-beat grant and a two-beat grant, and the late
-       grant selects among them.
+     - Missed by 0.8 ps and 36 ps in the previous runs. The reserve sum is
+       now registered (section 5).
 
-7. Size for Layout
-==================
+7. Layout
+=========
 
-The 128 KB build has 216,347 cells, far past the 40,000 cells that the layout
-flow takes in one block. It must be laid out unit by unit from the one
-``syn/config.mk`` and ``syn/dbl_top.sdc``, and ``u_mshr``, ``u_ingress``
-and ``u_data`` each stay above that limit on their own. About
-one cell in fourteen is a buffer that synthesis builds for the fan-out limit,
-and layout removes and rebuilds these. The table below gives the large
-contributors and what makes them large.
+The 128 KB build has about 244,000 cells, far past the 40,000 cells that the
+layout flow takes as one block, so it is laid out unit by unit. Each of the
+seven units is synthesized from ``rtl/dbl_layout.f`` with itself as the top,
+with the script, libraries and constraints of ``make synth-layout``. The stock
+OpenROAD flow then floorplans, places, builds the clock tree, routes and
+extracts each unit from that netlist, and merges its GDS. ``make pnr`` runs
+every unit and ``make pnr UNIT=dbl_tag`` runs one. One ``syn/config.mk``
+holds the layout settings of all units, with the unit named by
+``DESIGN_NAME``, and ``syn/dbl_top.sdc`` is the only constraint file.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 12 12 62
+A unit passes when every signal net is routed, the router leaves no DRC
+violation, and no setup or hold slack is negative at either corner. Its
+target fails otherwise, and also when a report, or a figure in one, is
+missing.
 
-   * - Unit
-     - Cells
-     - Registers
-     - Main contributor
-   * - ``u_mshr``
-     - 72,598
-     - 8,572
-     - The waiter chains (``link_r``, 64 by 6 bits with 64 read ports), 32
-       tracker records with their 42-bit address compares against the search
-       and the write-back buffer, and the 16-entry write-back address table
-       searched by every miss.
-   * - ``u_data``
-     - 41,896
-     - 10,894
-     - The response staging (4 by 529 bits) and prefetch (2 by 529 bits)
-       buffers and the bank output registers (4 lines of 512 bits) are flops.
-   * - ``u_ingress``
-     - 44,991
-     - 7,632
-     - The slot address table (``slot_addr_r``, 64 by 42 bits) has 65 read
-       ports, one comparator per slot for same-address order and one for
-       admission, and the 256-entry domain-to-partition lookup sits on the
-       request port.
-   * - ``top``
-     - 21,034
-     - 
-     - Glue of ``dbl_top`` and logic merged across unit borders.
+7.1 Constraints
+---------------
+
+The constraints below apply at the ports of each unit as they do at the
+ports of the slice.
+
+==============================  ===================
+Constraint                      Value
+==============================  ===================
+Clock period (``i_clk``)        2,500 ps (400 MHz)
+Input delay, maximum            500 ps
+Input delay, minimum            50 ps
+Output delay, maximum           500 ps
+Output delay, minimum           -20 ps
+Input driver                    BUFx2_ASAP7_75t_R
+Output load                     2 fF
+==============================  ===================
+
+A path that crosses a unit border is timed as two halves, each with the port
+delays above. The whole path is timed only in the flat netlist of
+``make synth-layout``.
+
+The reset input is the one timing exception. It is cut from timing while the
+SDC is read with ``PRE_PLACEMENT`` set, because the reset net has no buffer
+tree before placement. Synthesis and the flow's floorplan and placement
+stages read it so. Placement builds the reset tree, and
+``syn/reset_timing.tcl`` takes the cut back before the clock tree is built,
+so clock tree synthesis, routing and sign-off time the reset as data.
+
+7.2 Settings
+------------
+
+The layout settings of ``syn/config.mk`` are given below, all as variables
+of the stock flow.
+
+=========================  ====================  ==============================
+Variable                   Value                 Use
+=========================  ====================  ==============================
+``CORNERS``                WC BC                 Slow (SS, 0.63 V, 100 C) and
+                                                 fast (FF, 0.77 V, 25 C)
+                                                 corners, both repaired and
+                                                 signed off
+``CORNER``                 WC                    Corner of the single-corner
+                                                 steps
+``ADDITIONAL_LEFS``,       fakeram7 and          Macro views of the platform
+``ADDITIONAL_LIBS``        fakeregfile views
+``GDS_ALLOW_EMPTY``        ``fake.*``            The macros have no GDS
+``MACRO_PLACE_HALO``       2 um, 2 um            Keep-out around each macro
+``CORE_UTILIZATION``       40 %                  Core size from cell area
+``PLACE_DENSITY``          0.50                  Target density of placement
+``HOLD_SLACK_MARGIN``      20 ps                 Hold repaired beyond the
+                                                 requirement, to cover the
+                                                 gap between estimated and
+                                                 extracted wires
+``SETUP_SLACK_MARGIN``     0 ps
+``PRE_CTS_TCL``            ``reset_timing.tcl``  Reset timed from the clock
+                                                 tree on (section 7.1)
+``POST_FINAL_REPORT_TCL``  ``signoff.tcl``       Slack per corner and unrouted
+                                                 nets into ``6_signoff.rpt``
+=========================  ====================  ==============================
+
+7.3 Results
+-----------
+
+The table below gives the figures of each unit from its last run of
+``make pnr``. It is written by ``syn/report.py`` (``make pnr-report``) from
+the reports of those runs. Cells are those of the unit's synthesized
+netlist. Area and utilization are those of the placed cells and macros in
+the core. Slacks are in ps after extraction, the TNS columns sum the
+negative setup slack of each corner, and Hold is the worst hold slack of
+both corners. DRC counts the violations that the router left, and Unrouted
+the signal nets that have no wire.
+
+.. pnr-table-start
+.. pnr-table-end
+
+The runs of this table were made on the RTL before the registered tracker
+reserve of section 5.
+
+7.4 Outputs
+-----------
+
+The files below are left in ``build/pnr/NAME`` for each unit. The copies in
+``signoff/`` are replaced only by a run of the unit that passes.
+
+=======================================  ======================================
+File                                     Contents
+=======================================  ======================================
+``syn/NAME.v``                           Synthesized netlist of the last run
+``results/asap7/NAME/base/6_final.v``    Routed netlist of the last run, the
+                                         flow's output (also ``.def``,
+                                         ``.odb``, ``.sdc``, ``.spef``,
+                                         ``.gds``)
+``reports/asap7/NAME/base/``             Flow reports, with ``6_signoff.rpt``
+                                         and ``5_route_drc.rpt``
+``signoff/NAME.synth.v``                 Synthesized netlist of the last pass
+``signoff/NAME.routed.v``                Routed netlist of the last pass (also
+                                         ``.def``, ``.sdc``, ``.spef``)
+=======================================  ======================================
