@@ -264,8 +264,10 @@ PLATFORM    := asap7
 
 .PHONY: pnr-report
 
+# The table of doc/synthesis.rst is rewritten when every unit has run, and
+# by make pnr-report after a run of some units.
 pnr: $(addprefix pnr-,$(UNIT))
-	@$(MAKE) --no-print-directory pnr-report
+	$(if $(filter-out $(UNIT),$(PNR_UNITS)),,@$(MAKE) --no-print-directory pnr-report)
 
 pnr-report:
 	@python3 syn/report.py table --doc $(PNR_TABLE) \
