@@ -358,7 +358,10 @@ Variable                   Value                 Use
 ``ADDITIONAL_LEFS``,       fakeram7 and          Macro views of the platform
 ``ADDITIONAL_LIBS``        fakeregfile views
 ``GDS_ALLOW_EMPTY``        ``fake.*``            The macros have no GDS
-``MACRO_PLACE_HALO``       2 um, 2 um            Keep-out around each macro
+``MACRO_PLACE_HALO``       6 um, 2 um            Keep-out beside and above
+                                                 each macro, so two pin edges
+                                                 face each other across at
+                                                 least 12 um
 ``CORE_UTILIZATION``       40 %                  Core size from cell area
 ``PLACE_DENSITY``          0.50                  Target density of placement
 ``HOLD_SLACK_MARGIN``      20 ps                 Hold repaired beyond the
@@ -371,6 +374,12 @@ Variable                   Value                 Use
 ``POST_FINAL_REPORT_TCL``  ``signoff.tcl``       Slack per corner and unrouted
                                                  nets into ``6_signoff.rpt``
 =========================  ====================  ==============================
+
+Every macro of the platform has all its pins on M4 along one side edge. With
+a halo of 2 um on all sides, the macro placer set the pin edges of two
+``fakeregfile_128x64`` macros 4 to 5 um apart in ``dbl_repl`` and
+``dbl_data``, and the router left 636 and 638 violations, nearly all on M4 in
+those channels. The side halo was raised to 6 um for every unit.
 
 7.3 Results
 -----------

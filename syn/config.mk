@@ -23,7 +23,12 @@ export ADDITIONAL_LEFS    = $(sort $(wildcard $(MACRO_VIEWS)/lef/fakeram7_*.lef)
 export ADDITIONAL_LIBS    = $(sort $(wildcard $(MACRO_VIEWS)/lib/NLDM/fakeram7_*.lib)) \
                             $(sort $(wildcard $(MACRO_VIEWS)/lib/NLDM/fakeregfile_*.lib))
 export GDS_ALLOW_EMPTY    = fake.*
-export MACRO_PLACE_HALO   = 2 2
+
+# Every macro has all its pins on M4 along one side edge (212 on the 33.6 um
+# edge of fakeregfile_128x64). With a 2 um halo the macro placer set pin edges
+# face to face 4 to 5 um apart, and the router left over 600 violations there
+# in dbl_repl and dbl_data. A 6 um side halo leaves a 12 um channel.
+export MACRO_PLACE_HALO   = 6 2
 
 # ------------------------------------------------------------------------------
 # Corners
