@@ -24,11 +24,16 @@ export ADDITIONAL_LIBS    = $(sort $(wildcard $(MACRO_VIEWS)/lib/NLDM/fakeram7_*
                             $(sort $(wildcard $(MACRO_VIEWS)/lib/NLDM/fakeregfile_*.lib))
 export GDS_ALLOW_EMPTY    = fake.*
 
-# Every macro has all its pins on M4 along one side edge (212 on the 33.6 um
-# edge of fakeregfile_128x64). With a 2 um halo the macro placer set pin edges
-# face to face 4 to 5 um apart, and the router left over 600 violations there
-# in dbl_repl and dbl_data. A 6 um side halo leaves a 12 um channel.
+export MACRO_PLACE_HALO   = 2 2
+
+# Every macro has all its pins on M4 along one side edge. fakeregfile_128x64
+# has 212 of them on its 33.6 um edge, 0.024 um from the ends of its M4 supply
+# rails. With a 2 um halo the macro placer set such pin edges 4 to 5 um apart,
+# and the router left over 600 violations there, so these two units get a 6 um
+# side halo. It halves the violations of dbl_repl and does not clear them.
+ifneq ($(filter dbl_repl dbl_data,$(DESIGN_NAME)),)
 export MACRO_PLACE_HALO   = 6 2
+endif
 
 # ------------------------------------------------------------------------------
 # Corners
