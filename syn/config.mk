@@ -29,9 +29,9 @@ export MACRO_PLACE_HALO   = 2 2
 # Every macro has all its pins on M4 along one side edge. fakeregfile_128x64
 # has 212 of them on its 33.6 um edge, 0.024 um from the ends of its M4 supply
 # rails. With a 2 um halo the macro placer set such pin edges 4 to 5 um apart,
-# and the router left over 600 violations there, so these two units get a 6 um
-# side halo. It halves the violations of dbl_repl and does not clear them.
-ifneq ($(filter dbl_repl dbl_data,$(DESIGN_NAME)),)
+# and the router left over 600 violations there in dbl_repl and dbl_data. A 6 um
+# side halo halves them in dbl_repl, which keeps it, but does not clear them.
+ifeq ($(DESIGN_NAME),dbl_repl)
 export MACRO_PLACE_HALO   = 6 2
 endif
 
