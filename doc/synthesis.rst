@@ -358,10 +358,9 @@ Variable                   Value                 Use
 ``ADDITIONAL_LEFS``,       fakeram7 and          Macro views of the platform
 ``ADDITIONAL_LIBS``        fakeregfile views
 ``GDS_ALLOW_EMPTY``        ``fake.*``            The macros have no GDS
-``MACRO_PLACE_HALO``       6 um, 2 um            Keep-out beside and above
-                                                 each macro, so two pin edges
-                                                 face each other across at
-                                                 least 12 um
+``MACRO_PLACE_HALO``       2 um, 2 um            Keep-out around each macro,
+                                                 6 um beside the macros of
+                                                 ``dbl_repl``
 ``CORE_UTILIZATION``       40 %                  Core size from cell area
 ``PLACE_DENSITY``          0.50                  Target density of placement
 ``HOLD_SLACK_MARGIN``      20 ps                 Hold repaired beyond the
@@ -379,7 +378,9 @@ Every macro of the platform has all its pins on M4 along one side edge. With
 a halo of 2 um on all sides, the macro placer set the pin edges of two
 ``fakeregfile_128x64`` macros 4 to 5 um apart in ``dbl_repl`` and
 ``dbl_data``, and the router left 636 and 638 violations, nearly all on M4 in
-those channels. The side halo was raised to 6 um for every unit.
+those channels. A 6 um side halo brought ``dbl_repl`` to 307 violations, and
+it is kept for that unit. In ``dbl_data`` it left 3,032 violations after
+three rounds of the router, and that run was stopped.
 
 7.3 Results
 -----------
@@ -393,11 +394,39 @@ negative setup slack of each corner, and Hold is the worst hold slack of
 both corners. DRC counts the violations that the router left, and Unrouted
 the signal nets that have no wire.
 
+``dbl_data`` has no row, because its run with a 2 um halo stopped at
+extraction on the shorts that the router left, so it wrote no sign-off
+report. The table was written by the script for the other six units, and
+``make pnr-report`` fails until ``dbl_data`` has a report.
+
 .. pnr-table-start
+
+===============  ======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
+Unit             Cells   Area (um2)  Util. (%)  Setup WC  TNS WC  Setup BC  TNS BC  Hold  DRC  Unrouted  Result
+===============  ======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
+``dbl_ingress``  49,526  10,008      45.3       25.6      0.0     1077.0    0.0     37.3  0    0         met
+``dbl_idx``      5,592   849         43.6       755.7     0.0     1400.8    0.0     28.8  0    0         met
+``dbl_tag``      37,832  14,160      42.7       77.1      0.0     834.9     0.0     29.4  0    0         met
+``dbl_repl``     17,174  4,965       49.5       192.7     0.0     882.3     0.0     26.0  307  0         missed
+``dbl_mshr``     75,655  11,411      45.3       253.4     0.0     923.8     0.0     34.7  0    0         met
+``dbl_csr``      12,011  1,786       46.6       855.4     0.0     1365.3    0.0     37.7  0    0         met
+===============  ======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
+
 .. pnr-table-end
 
 The runs of this table were made on the RTL before the registered tracker
 reserve of section 5.
+
+``dbl_repl`` and ``dbl_data`` miss sign-off on router DRC alone. Every
+violation lies at the pin edge of a ``fakeregfile_128x64`` macro, between
+the wire into a pin and the end of a supply rail of the macro, which stops
+0.024 um from the pin column (``fakeregfile_64x64`` leaves 0.072 um and
+routes clean). In both runs of ``dbl_repl`` the macros with violations were
+exactly those whose pin column is crossed by an M5 track (x offset 0.012 um,
+pitch 0.048 um), where the router drops a via into the pin. A macro placed
+with its pins between two M5 tracks routed clean. The fix is to place these
+macros on that grid, or to take an abstract with the rails pulled back from
+the pins, and it is not yet made.
 
 7.4 Outputs
 -----------
