@@ -16,7 +16,8 @@ an ideal clock. The reset input is not timed before placement.
 
 Two builds were synthesized, and the figures of sections 2 to 4 and 6 come
 from one run of each on the RTL with the registered tracker reserve of
-``dbl_ingress`` (section 5):
+``dbl_ingress`` (section 5). The 128 KB run also holds the later admission
+changes of ``dbl_ingress``:
 
 - the full-size slice, by ``make synth`` from ``rtl/dbl_full.f``
 - the 128 KB slice, by ``make synth-layout`` from ``rtl/dbl_layout.f``
@@ -95,9 +96,9 @@ unit from ``make synth``.
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 244,151 cells and 78 macros. Its worst slack is -5.0 ps,
-in ``u_ingress`` (section 6). The table below gives the figures of each unit
-from ``make synth-layout``.
+The 128 KB build has 248,071 cells and 78 macros. Its worst slack is
+-33.0 ps, in ``u_ingress`` (section 6). The table below gives the figures of
+each unit from ``make synth-layout``.
 
 .. list-table::
    :header-rows: 1
@@ -110,49 +111,49 @@ from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 48,427
-     - 7,891
+     - 52,990
+     - 8,390
      - 10 fakeregfile_64x64
-     - -5
-     - ``u_ingress.u_out.out_req_r[20]``
+     - -33
+     - ``u_ingress.u_out.out_req_r[19]``
    * - ``u_idx``
-     - 5,016
+     - 5,009
      - 966
      - none
-     - 410
-     - ``u_idx.g_skew[0].u_perm.stage1_r[19]``
+     - 414
+     - ``u_idx.g_skew[0].u_perm.stage1_r[37]``
    * - ``u_tag``
-     - 36,745
+     - 36,341
      - 2,898
      - 24 fakeram7_128x64
-     - 182
+     - 136
      - ``u_tag.d_hit_r``
    * - ``u_repl``
-     - 13,992
+     - 13,918
      - 3,345
      - 6 fakeregfile_128x64
-     - 443
+     - 308
      - ``u_repl.u_draw.gen_count_r[41]``
    * - ``u_mshr``
-     - 71,888
-     - 8,498
+     - 72,355
+     - 8,499
      - 7 fakeregfile_32x46
-     - 126
-     - ``u_mshr.u_trk.u_chain.link_r[31][5]``
+     - 74
+     - ``u_mshr.u_trk.u_chain.cursor_r[16][2]``
    * - ``u_data``
-     - 43,929
+     - 43,304
      - 10,960
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 605
-     - ``u_data.g_bank[1].g_half[1].u_ram.g_macro.row_r``
+     - 477
+     - ``u_data.g_bank[2].g_half[1].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.addr_in[7]``
    * - ``u_csr``
-     - 10,951
+     - 10,772
      - 2,409
      - none
-     - 581
-     - ``u_csr.u_walk.rd_out_r[2]``
+     - 714
+     - ``u_csr.pslverr_r``
    * - ``top``
-     - 13,203
+     - 13,382
      - 
      - 
      - 
@@ -168,8 +169,8 @@ below gives the worst slack of the paths that end in the stage registers of
 =====================================  ==============  =====================
 Stage                                  ``make synth``  ``make synth-layout``
 =====================================  ==============  =====================
-Stage 1, rounds 0 to 2 (``stage1_r``)  321             410
-Stage 2, rounds 3 to 5 (``stage2_r``)  817             900
+Stage 1, rounds 0 to 2 (``stage1_r``)  321             414
+Stage 2, rounds 3 to 5 (``stage2_r``)  817             912
 =====================================  ==============  =====================
 
 Stage 1 starts at the conflict engine state of ``dbl_tag``
@@ -256,7 +257,7 @@ four, and its worst path now has +332 ps. It takes ``u_tag`` at
 candidate entries against the entries the 32 trackers hold.
 
 At 128 KB the paths of the tracker reserve are no longer among the ten
-worst endpoints of ``u_ingress``, the last of which has +12 ps.
+worst endpoints of ``u_ingress``.
 
 6. Failing Paths
 ================
@@ -272,7 +273,7 @@ and 3, and the paths that missed it in the previous runs.
      - Slack (full, 128 KB)
      - Cause and state
    * - ``u_mshr.r_trk_r`` to ``u_mshr.u_trk.u_chain.cursor_r``
-     - -62.6, +126 or more
+     - -62.6, +74 or more
      - The partial write's link is written from the registered tracker
        index, which fans out through about forty levels of buffer trees and
        chain selects to the cursors of all 32 trackers. The path had +263 ps
@@ -280,13 +281,15 @@ and 3, and the paths that missed it in the previous runs.
        ``dbl_ingress``, so its margin moves with the buffering of the flat
        netlist. Laid out alone at 128 KB, ``dbl_mshr`` meets the clock
        (section 7). It is not fixed in the RTL yet.
-   * - ``u_ingress.u_pool.u_internal.count_r`` to
-       ``u_ingress.u_out.out_req_r`` and ``u_ingress.u_out.skid_req_r``
-     - +100 or more, -5.0
-     - The count of the internal slot pool selects, through about thirty
-       levels, the record that the output stage loads. Four endpoints miss
-       by up to 5 ps at 128 KB. It became the worst path of the unit once
-       the tracker reserve was registered, and it is not fixed in the RTL
+   * - ``u_ingress.u_pool.u_internal.rd_ptr_r`` to
+       ``u_ingress.u_out.out_req_r`` and ``u_ingress.u_queue.slot_next_r``
+     - see section 2, -33.0
+     - The read pointer of the internal slot pool selects, through about
+       thirty levels, the record that the output stage loads and the next
+       link of the queue. It became the worst path of the unit once the
+       tracker reserve was registered (-5.0 ps, from the pool count), and
+       the admission of replays and walker operations within their
+       partition's turn took it to -33.0 ps. It is not fixed in the RTL
        yet.
    * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
      - met
