@@ -16,8 +16,7 @@ an ideal clock. The reset input is not timed before placement.
 
 Two builds were synthesized, and the figures of sections 2 to 4 and 6 come
 from one run of each on the RTL with the registered tracker reserve of
-``dbl_ingress`` (section 5). The 128 KB run also holds the later admission
-changes of ``dbl_ingress``:
+``dbl_ingress`` (section 5) and the later admission changes of the unit:
 
 - the full-size slice, by ``make synth`` from ``rtl/dbl_full.f``
 - the 128 KB slice, by ``make synth-layout`` from ``rtl/dbl_layout.f``
@@ -30,9 +29,9 @@ is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 307,908 cells and 466 macros. Its worst slack is
--62.6 ps, in ``u_mshr`` (section 6). The table below gives the figures of each
-unit from ``make synth``.
+The full-size build has 316,614 cells and 466 macros. Its worst slack is
+-64.7 ps, in ``u_ingress`` (section 6). The table below gives the figures of
+each unit from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -45,49 +44,49 @@ unit from ``make synth``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 48,551
-     - 7,891
+     - 53,351
+     - 8,391
      - 10 fakeregfile_64x64
-     - 100
-     - ``u_ingress.u_queue.head_read_r[14]``
+     - -65
+     - ``u_ingress.u_out.out_req_r[58]``
    * - ``u_idx``
-     - 5,138
+     - 5,038
      - 998
      - none
-     - 321
-     - ``u_idx.g_skew[0].u_perm.stage1_r[1]``
+     - 393
+     - ``u_idx.g_skew[0].u_perm.stage1_r[17]``
    * - ``u_tag``
-     - 46,334
+     - 47,024
      - 3,234
      - 48 fakeram7_2048x39
-     - 149
-     - ``u_tag.d_hit_r``
+     - 20
+     - ``u_tag.u_ram.g_skew[0].g_way[1].u_ram.g_macro.row_r``
    * - ``u_repl``
-     - 18,944
+     - 18,941
      - 3,553
      - 130 fakeregfile_128x64
-     - 337
-     - ``u_repl.g_bank[1].u_meta.g_macro.g_row[1].g_col[0].g_128x64.u_macro.ren_in``
+     - 309
+     - ``u_repl.read_extra_r[0]``
    * - ``u_mshr``
-     - 72,127
-     - 8,638
+     - 73,098
+     - 8,639
      - 7 fakeregfile_32x46
-     - -63
-     - ``u_mshr.u_trk.u_chain.cursor_r[26][3]``
+     - 99
+     - ``u_mshr.u_trk.u_chain.cursor_r[29][1]``
    * - ``u_data``
-     - 91,915
+     - 94,259
      - 11,016
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 203
-     - ``u_data.g_bank[1].g_half[1].u_ram.g_macro.g_row[1].g_col[0].g_256x256.u_macro.ce_in``
+     - 253
+     - ``u_data.g_bank[0].g_half[1].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.addr_in[7]``
    * - ``u_csr``
-     - 10,969
+     - 11,070
      - 2,413
      - none
-     - 516
+     - 606
      - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 13,930
+     - 13,833
      - 
      - 
      - 
@@ -169,8 +168,8 @@ below gives the worst slack of the paths that end in the stage registers of
 =====================================  ==============  =====================
 Stage                                  ``make synth``  ``make synth-layout``
 =====================================  ==============  =====================
-Stage 1, rounds 0 to 2 (``stage1_r``)  321             414
-Stage 2, rounds 3 to 5 (``stage2_r``)  817             912
+Stage 1, rounds 0 to 2 (``stage1_r``)  393             414
+Stage 2, rounds 3 to 5 (``stage2_r``)  821             912
 =====================================  ==============  =====================
 
 Stage 1 starts at the conflict engine state of ``dbl_tag``
@@ -230,7 +229,7 @@ with the same script, constraints and settings.
        the true one, and shared credits wait two cycles after a minimum
        changes.
      - -0.8, -36
-     - 162 (to ``reserve_r``), met
+     - met, met
 
 After the read register, the worst path from any input port into
 ``u_mshr`` starts at ``i_axi_bid``, and that is the figure given for it.
@@ -256,7 +255,7 @@ four, and its worst path now has +332 ps. It takes ``u_tag`` at
 128 KB from 19,818 cells to 36,365, mostly for the comparison of the 24
 candidate entries against the entries the 32 trackers hold.
 
-At 128 KB the paths of the tracker reserve are no longer among the ten
+In both builds the paths of the tracker reserve are no longer among the ten
 worst endpoints of ``u_ingress``.
 
 6. Failing Paths
@@ -272,27 +271,29 @@ and 3, and the paths that missed it in the previous runs.
    * - Path
      - Slack (full, 128 KB)
      - Cause and state
-   * - ``u_mshr.r_trk_r`` to ``u_mshr.u_trk.u_chain.cursor_r``
-     - -62.6, +74 or more
-     - The partial write's link is written from the registered tracker
-       index, which fans out through about forty levels of buffer trees and
-       chain selects to the cursors of all 32 trackers. The path had +263 ps
-       in the previous full-size run on RTL that differs only in
-       ``dbl_ingress``, so its margin moves with the buffering of the flat
-       netlist. Laid out alone at 128 KB, ``dbl_mshr`` meets the clock
-       (section 7). It is not fixed in the RTL yet.
-   * - ``u_ingress.u_pool.u_internal.rd_ptr_r`` to
+   * - ``u_ingress.u_replay.buf_valid_r`` (full) and
+       ``u_ingress.u_pool.u_internal.rd_ptr_r`` (128 KB) to
        ``u_ingress.u_out.out_req_r`` and ``u_ingress.u_queue.slot_next_r``
-     - see section 2, -33.0
-     - The read pointer of the internal slot pool selects, through about
-       thirty levels, the record that the output stage loads and the next
-       link of the queue. It became the worst path of the unit once the
-       tracker reserve was registered (-5.0 ps, from the pool count), and
-       the admission of replays and walker operations within their
-       partition's turn took it to -33.0 ps. It is not fixed in the RTL
-       yet.
+     - -64.7, -33.0
+     - The replay buffer and the read pointer of the internal slot pool
+       select, through about thirty levels, the record that the output stage
+       loads and the next link of the queue. The path became the worst of
+       the unit once the tracker reserve was registered (-5.0 ps at 128 KB
+       from the pool count), and the admission of replays and walker
+       operations within their partition's turn took it to the figures
+       given. The full-size total negative slack is -3,262 ps. It is not
+       fixed in the RTL yet.
+   * - ``u_mshr.r_trk_r`` to ``u_mshr.u_trk.u_chain.cursor_r``
+     - +99, +74
+     - Missed by 127 ps two releases ago and by 62.6 ps in a full-size run
+       of this release that differed only in ``dbl_ingress``. The partial
+       write's link is written from the registered tracker index, which
+       fans out through about forty levels to the cursors of all 32
+       trackers, so its margin moves with the buffering of the flat
+       netlist. Laid out alone at 128 KB, ``dbl_mshr`` meets the clock
+       (section 7).
    * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
-     - met
+     - met, met
      - Missed by 0.8 ps and 36 ps in the previous runs. The reserve sum is
        now registered (section 5).
 
