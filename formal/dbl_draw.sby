@@ -30,4 +30,5 @@ draw.f
 rtl/dbl_pkg.sv                 ../rtl/dbl_pkg.sv
 rtl/lib/dbl_perm.sv            ../rtl/lib/dbl_perm.sv
 rtl/dbl_repl_draw.sv           ../rtl/dbl_repl_draw.sv
+formal/dbl_draw_check.sv      dbl_draw_check.sv
 formal/dbl_draw_formal_top.sv  dbl_draw_formal_top.sv

@@ -62,45 +62,6 @@ module dbl_draw_formal_top
   );
 
   // ---------------------------------------------------------------------------
-  // Induction invariants
-  // ---------------------------------------------------------------------------
-
-  // The rank and count checks of dbl_repl_draw are compiled out under
-  // SYNTHESIS, so they are restated here. Without them the induction starts
-  // from queue words whose rank names no set bit.
-  localparam int unsigned GEN_DEPTH = 4;
-  localparam int unsigned COUNT_W   = $clog2(REGIONS + 1);
-
-  logic fill_ok;
-  logic rank_ok;
-  logic count_ok;
-
-  assign fill_ok = 32'(u_draw.gen_fill_r) <= GEN_DEPTH;
-
-  always_comb begin
-    rank_ok = 1'b1;
-    for (int i = 0; i < GEN_DEPTH; i++) begin
-      for (int n = 1; n <= REGIONS; n++) begin
-        if ((i < 32'(u_draw.gen_fill_r)) && (32'(u_draw.gen_rank_r[i][n%REGIONS]) >= n)) rank_ok = 1'b0;
-      end
-    end
-  end
-
-  // Registered counts agree with the registered bitmaps
-  always_comb begin
-    count_ok = 1'b1;
-    for (int p = 0; p < PARTITIONS; p++) begin
-      logic [COUNT_W-1:0] count;
-      count = '0;
-      for (int i = 0; i < REGIONS; i++) begin
-        count_ok &= u_draw.below_r[p][i] == REGION_W'(count);
-        count = count + COUNT_W'(u_draw.bitmap_r[p][i]);
-      end
-      count_ok &= u_draw.count_r[p] == count;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
@@ -124,14 +85,5 @@ module dbl_draw_formal_top
 
   c_draw_next :
   cover property (@(posedge i_clk) started_r && next_valid && !draw_empty && i_draw_take);
-
-  a_gen_fill :
-  assert property (@(posedge i_clk) !started_r || fill_ok);
-
-  a_rank_range :
-  assert property (@(posedge i_clk) !started_r || rank_ok);
-
-  a_region_counts :
-  assert property (@(posedge i_clk) !started_r || count_ok);
 
 endmodule

@@ -48,6 +48,9 @@ induct: read_slang -f files.f --top dbl_formal_top -G INDUCT=1 -G BIJECTION_ONLY
 invariants: read_slang -f files.f --top dbl_formal_top -G INDUCT=1
 prep -top dbl_formal_top
 
+# The draw unit invariants are proved by dbl_draw.sby
+chformal -remove c:u_dut.u_repl.u_draw.u_check.*
+
 # Data RAMs cut, none of their bits reaches a check
 lean: cutpoint t:$mem_v2 dbl_formal_top/u_dut.u_data.g_bank* dbl_formal_top/u_dut.u_data.bank_line_r dbl_formal_top/u_dut.u_data.u_hold.* dbl_formal_top/u_dut.u_ingress.u_pool.g_pool* dbl_formal_top/u_dut.u_mshr.u_wbb.u_ram.* %u %u %u %u %i
 ~aig: memory_map t:$mem_v2 r:WIDTH<200 %i
@@ -93,6 +96,7 @@ formal/dbl_formal_pkg.sv  dbl_formal_pkg.sv
 formal/lib/dbl_ram_sp.sv  lib/dbl_ram_sp.sv
 formal/lib/dbl_ram_2p.sv  lib/dbl_ram_2p.sv
 formal/lib/dbl_perm.sv    lib/dbl_perm.sv
+formal/dbl_draw_check.sv    dbl_draw_check.sv
 formal/dbl_formal_bound.sv  dbl_formal_bound.sv
 formal/dbl_formal_part.sv   dbl_formal_part.sv
 formal/dbl_formal_top.sv  dbl_formal_top.sv

@@ -42,11 +42,7 @@ module dbl_formal_part
     input fptr_t                    i_draw_fptr,
     input logic                     i_draw_next_valid,
     input fptr_t                    i_draw_next_fptr,
-    input logic    [           2:0] i_gen_fill,
-    input region_t                  i_gen_rank       [         4][REGIONS],
     input bitmap_t [PARTITIONS-1:0] i_unit_bitmap,
-    input logic    [           4:0] i_unit_count     [PARTITIONS],
-    input region_t                  i_unit_below     [PARTITIONS][REGIONS],
 
     // Conflict engine
     input logic  [           3:0] i_conf_state,
@@ -76,8 +72,6 @@ module dbl_formal_part
     input logic          i_clear_done
 );
 
-  localparam int unsigned GEN_DEPTH = 4;
-  localparam int unsigned COUNT_W = $clog2(REGIONS + 1);
   localparam int unsigned CANDS = SKEWS * WAYS;
   localparam int unsigned RANK_W = $clog2(CANDS + 1);
 
@@ -183,9 +177,6 @@ module dbl_formal_part
   // ---------------------------------------------------------------------------
 
   if (INVARIANTS) begin : g_invariants
-    logic fill_ok;
-    logic rank_ok;
-    logic count_ok;
     logic port_ok;
     logic cand_ok;
     logic head_ok;
@@ -204,31 +195,6 @@ module dbl_formal_part
     part_t port_part;
     bitmap_t port_bits;
     bitmap_t cand_bits;
-
-    // Draw unit, restated because SYNTHESIS removes its own checks
-    assign fill_ok = 32'(i_gen_fill) <= GEN_DEPTH;
-
-    always_comb begin
-      rank_ok = 1'b1;
-      for (int i = 0; i < GEN_DEPTH; i++) begin
-        for (int n = 1; n <= REGIONS; n++) begin
-          if ((i < 32'(i_gen_fill)) && (32'(i_gen_rank[i][n%REGIONS]) >= n)) rank_ok = 1'b0;
-        end
-      end
-    end
-
-    always_comb begin
-      count_ok = 1'b1;
-      for (int p = 0; p < PARTITIONS; p++) begin
-        logic [COUNT_W-1:0] count;
-        count = '0;
-        for (int i = 0; i < REGIONS; i++) begin
-          count_ok &= i_unit_below[p][i] == REGION_W'(count);
-          count = count + COUNT_W'(i_unit_bitmap[p][i]);
-        end
-        count_ok &= i_unit_count[p] == count;
-      end
-    end
 
     // Draw port and the decision's candidate
     assign port_part = (i_d_refill || !i_c_valid) ? i_d_part : i_c_part;
@@ -284,15 +250,6 @@ module dbl_formal_part
 
     assign conf_held      = i_conf_done && (i_conf_result == CONF_CHOICE);
     assign conf_choice_ok = !conf_held || in_bitmap(own_bitmap, i_conf_fptr);
-
-    a_inv_gen_fill :
-    assert property (@(posedge i_clk) !i_started || fill_ok);
-
-    a_inv_rank_range :
-    assert property (@(posedge i_clk) !i_started || rank_ok);
-
-    a_inv_region_counts :
-    assert property (@(posedge i_clk) !i_started || count_ok);
 
     a_inv_draw_port :
     assert property (@(posedge i_clk) !i_started || port_ok);

@@ -51,13 +51,13 @@ cut_reach: script cut.ys
 cut_reach: chformal -cover -remove c:* c:u_part.* %d
 reach: chformal -cover -remove c:* c:u_part.* %d
 free_bitmap: cutpoint w:u_dut.part_bitmap
-free_bitmap: chformal -remove c:u_part.g_invariants.*
+free_bitmap: chformal -remove c:u_part.g_invariants.* c:u_dut.u_repl.u_draw.u_check.*
 cut_induct: chformal -assert2assume c:u_part.g_checks.a_conf_miss c:u_part.g_checks.g_scope.*
 cut_reach: chformal -assert2assume c:u_part.g_checks.a_conf_miss c:u_part.g_checks.g_scope.*
 free_bitmap: chformal -assert2assume c:u_part.g_checks.a_conf_quiet
 free_bitmap: chformal -remove c:u_part.g_checks.a_conf_miss
 quiet_bmc: chformal -assert2assume c:u_part.g_checks.a_conf_miss c:u_part.g_checks.g_scope.a_scope_parts
-quiet_bmc: chformal -remove c:u_part.g_invariants.* c:u_part.g_checks.a_install_region c:u_part.g_checks.a_draw_region c:u_part.g_checks.g_scope.a_scope_split
+quiet_bmc: chformal -remove c:u_part.g_invariants.* c:u_dut.u_repl.u_draw.u_check.* c:u_part.g_checks.a_install_region c:u_part.g_checks.a_draw_region c:u_part.g_checks.g_scope.a_scope_split
 bmc: chformal -remove c:u_part.g_checks.g_scope.a_scope_split
 reach: chformal -remove c:u_part.g_checks.g_scope.a_scope_split
 prep -top dbl_formal_top
@@ -99,6 +99,7 @@ formal/dbl_formal_pkg.sv  dbl_formal_pkg.sv
 formal/lib/dbl_ram_sp.sv  lib/dbl_ram_sp.sv
 formal/lib/dbl_ram_2p.sv  lib/dbl_ram_2p.sv
 formal/lib/dbl_perm.sv    lib/dbl_perm.sv
+formal/dbl_draw_check.sv    dbl_draw_check.sv
 formal/dbl_formal_bound.sv  dbl_formal_bound.sv
 formal/dbl_formal_part.sv   dbl_formal_part.sv
 formal/dbl_formal_top.sv  dbl_formal_top.sv

@@ -18,6 +18,7 @@ rtl/dbl_tag_cmp.sv
 rtl/dbl_tag_conf.sv
 rtl/dbl_tag.sv
 rtl/dbl_repl_draw.sv
+formal/dbl_draw_check.sv
 rtl/dbl_repl.sv
 rtl/dbl_mshr_chain.sv
 rtl/dbl_mshr_wait.sv
