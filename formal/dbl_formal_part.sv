@@ -184,6 +184,7 @@ module dbl_formal_part
     logic conf_owner_ok;
     logic conf_hold_ok;
     logic split_owned;
+    logic empty_ok;
     logic conf_state_ok;
     logic conf_mask_ok;
     logic conf_rank_ok;
@@ -218,6 +219,10 @@ module dbl_formal_part
     assign split_owned = !SCRIPT || ((i_script_regions != '0) && (i_script_regions != '1));
     assign conf_hold_ok = (i_conf_state == CONF_IDLE) || !split_owned ||
         (i_miss_fill && !i_d_empty && !i_d_first && (own_bitmap != '0));
+
+    // A known draw that found regions still has them, because a partition
+    // of the script never loses its last region.
+    assign empty_ok = !(i_d_valid && i_d_known && !i_d_empty) || !split_owned || (own_bitmap != '0);
 
     // A result waits in the idle state, and the drain and relocation states
     // belong to a relocation.
@@ -262,6 +267,9 @@ module dbl_formal_part
 
     a_inv_draw_next :
     assert property (@(posedge i_clk) !i_started || next_ok);
+
+    a_inv_empty :
+    assert property (@(posedge i_clk) !i_started || empty_ok);
 
     a_inv_conf_owner :
     assert property (@(posedge i_clk) !i_started || conf_owner_ok);
