@@ -1075,8 +1075,10 @@ module dbl_formal_top
                (u_dut.u_tag.dec_r.kind == DEC_REPLAY_PRIMARY)) &&
               (u_dut.u_tag.dec_r.fptr == slot_cmd[k].fptr) &&
               (u_dut.u_tag.dec_r.seq == slot_cmd[k].seq);
+          // The tracker may leave its wait once its victim is resolved,
+          // before the install retires and its mark arrives.
           waiting = u_dut.u_mshr.u_trk.active_r[owner] && u_dut.u_mshr.u_trk.hold_r[owner] &&
-              (u_dut.u_mshr.u_trk.phase_r[owner] == 4'd1) &&
+              !u_dut.u_mshr.u_trk.marked[owner] &&
               (u_dut.u_mshr.u_trk.fptr_r[owner] == slot_cmd[k].fptr) &&
               (u_dut.u_mshr.u_trk.seq_r[owner] == slot_cmd[k].seq);
           gap = u_dut.u_mshr.u_trk.u_wait.mark_r - slot_cmd[k].seq;
@@ -1102,7 +1104,7 @@ module dbl_formal_top
 
       for (int t = 0; t < TRACKERS; t++) begin
         if (u_dut.u_mshr.u_trk.active_r[t] && u_dut.u_mshr.u_trk.hold_r[t]) begin
-          if (u_dut.u_mshr.u_trk.phase_r[t] != 4'd1) begin
+          if (u_dut.u_mshr.u_trk.marked[t]) begin
             inv_tracker_ok &= !busy[u_dut.u_mshr.u_trk.fptr_r[t]];
           end
           for (int q = t + 1; q < TRACKERS; q++) begin
