@@ -6,31 +6,41 @@
 [tasks]
 reach slice
 bound slice
+loaded slice lean
 tag unit
 tag_reach unit
 
 [options]
 reach: mode cover
 bound: mode bmc
+loaded: mode bmc
 tag: mode prove
 tag_reach: mode cover
 reach: depth 26
 bound: depth 33
+loaded: depth 52
 tag_reach: depth 16
 timeout 3600
 vcd_sim on
 
 [engines]
-~tag: smtbmc bitwuzla
 tag: abc pdr
+~tag:
+lean: abc bmc3
+~lean: smtbmc bitwuzla
+--
 
 [script]
 reach: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1
 bound: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1 -G BOUND=24
+loaded: read_slang -f files.f --top dbl_formal_top -G MEM_LATENCY=1 -G BOUND=40
 slice: prep -top dbl_formal_top
+# Data RAMs cut, as in dbl_formal.sby
+lean: cutpoint t:$mem_v2 dbl_formal_top/u_dut.u_data.g_bank* dbl_formal_top/u_dut.u_data.bank_line_r dbl_formal_top/u_dut.u_data.u_hold.* dbl_formal_top/u_dut.u_ingress.u_pool.g_pool* dbl_formal_top/u_dut.u_mshr.u_wbb.u_ram.* %u %u %u %u %i
 unit: read_slang -f tag.f --top dbl_tag_bound_top
 unit: prep -top dbl_tag_bound_top
-memory_map t:$mem_v2 r:WIDTH<200 %i
+~lean: memory_map t:$mem_v2 r:WIDTH<200 %i
+lean: memory_map
 # Only the checks of the bound checker and the two cover points of the
 # replay and give-up paths are kept.
 slice: chformal -assert -remove dbl_formal_top/* dbl_formal_top/g_bound.u_bound.* %d
@@ -72,6 +82,7 @@ formal/dbl_formal_pkg.sv  dbl_formal_pkg.sv
 formal/lib/dbl_ram_sp.sv  lib/dbl_ram_sp.sv
 formal/lib/dbl_ram_2p.sv  lib/dbl_ram_2p.sv
 formal/lib/dbl_perm.sv    lib/dbl_perm.sv
+formal/dbl_draw_check.sv    dbl_draw_check.sv
 formal/dbl_formal_bound.sv  dbl_formal_bound.sv
 formal/dbl_formal_part.sv   dbl_formal_part.sv
 formal/dbl_formal_top.sv  dbl_formal_top.sv
