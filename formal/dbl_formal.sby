@@ -7,6 +7,7 @@
 safety deep: lean aig
 reach_hit reach_evict reach_writeback reach_release: lean aig witness
 reach_replay_hit: lean aig witness late
+reach_primary_busy: lean aig witness
 pdr induct: lean
 invariants: lean aig
 
@@ -43,6 +44,7 @@ reach_evict: read_slang -f files.f --top dbl_formal_top -G REACH=2 -G PAST_HOLDS
 reach_writeback: read_slang -f files.f --top dbl_formal_top -G REACH=3 -G PAST_HOLDS=1
 reach_release: read_slang -f files.f --top dbl_formal_top -G REACH=4 -G PAST_HOLDS=1
 reach_replay_hit: read_slang -f files.f --top dbl_formal_top -G REACH=5 -G PAST_HOLDS=1
+reach_primary_busy: read_slang -f files.f --top dbl_formal_top -G REACH=11
 pdr: read_slang -f files.f --top dbl_formal_top
 induct: read_slang -f files.f --top dbl_formal_top -G INDUCT=1 -G BIJECTION_ONLY=1
 invariants: read_slang -f files.f --top dbl_formal_top -G INDUCT=1

@@ -942,7 +942,9 @@ module dbl_formal_top
             !u_dut.u_repl.read_fwd_r && (u_dut.u_repl.u_exec.u_dcmd_fifo.count_r == '0) &&
             !u_dut.u_repl.u_exec.out_valid_r && (u_dut.u_data.u_cmdq.count_r == '0) &&
             !u_dut.u_data.s1_valid_r && !u_dut.u_data.mark_valid_r &&
-            (u_dut.u_tag.u_dec.seq_r == '0) && (u_dut.u_mshr.u_trk.u_wait.mark_r == '0);
+            (u_dut.u_tag.u_dec.seq_r == '0) && (u_dut.u_mshr.u_trk.u_wait.mark_r == '0) &&
+            (u_dut.u_csr.u_walk.state_r == '0) && (u_dut.u_tag.u_conf.state_r == '0) &&
+            !u_dut.u_tag.u_conf.done_r;
         for (int t = 0; t < SETS; t++) begin
           for (int s = 0; s < SKEWS; s++) begin
             for (int w = 0; w < WAYS; w++) begin
@@ -1332,7 +1334,7 @@ module dbl_formal_top
   end
 
   // Reach of the bounded runs
-  localparam int unsigned EVENTS = 10;
+  localparam int unsigned EVENTS = 11;
 
   logic [EVENTS-1:0] reach_event;
 
@@ -1348,6 +1350,10 @@ module dbl_formal_top
   assign reach_event[8] = stores_live && u_dut.u_tag.fire && u_dut.u_tag.u_dec.give_up;
   assign reach_event[9] = started_r && u_dut.u_tag.fire && u_dut.u_tag.install &&
       (u_dut.u_tag.d_req_r.part == part_t'(1));
+  assign reach_event[10] = stores_live && u_dut.u_tag.u_dec.dec_valid_nxt &&
+      (u_dut.u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_PRIMARY) &&
+      u_dut.u_mshr.u_trk.hold_r[u_dut.u_tag.u_dec.dec_nxt.trk] &&
+      busy[u_dut.u_mshr.u_trk.fptr_r[u_dut.u_tag.u_dec.dec_nxt.trk]];
 
   c_hit :
   cover property (@(posedge i_clk) reach_event[0]);
@@ -1378,6 +1384,9 @@ module dbl_formal_top
 
   c_part1_install :
   cover property (@(posedge i_clk) reach_event[9]);
+
+  c_primary_busy :
+  cover property (@(posedge i_clk) reach_event[10]);
 
   // With REACH = n, event n is asserted never to happen, so a bounded run on
   // a bit-level engine returns its earliest trace as the counterexample.
