@@ -106,13 +106,19 @@ partition, the generator key and reseed, and the tracker locks. It uses the
 real ``dbl_perm``. It is read three times, with ``DBL_CFG_FORMAL``, with
 ``DBL_CFG_LAYOUT`` and with neither define for the full size. The unit
 presents two candidates, the queue head (``o_draw_*``) and the word behind
-it (``o_draw_next_*``), and property 4 is asserted for both. The harness also
-asserts three invariants that the induction needs, two of which the unit
-checks itself only in simulation. The queue fill never exceeds four words
+it (``o_draw_next_*``), and property 4 is asserted for both.
+
+The induction needs three invariants of the unit, which the checker module
+``dbl_draw_check`` (``formal/dbl_draw_check.sv``) holds. A ``bind``
+statement at the end of that file places it in every ``dbl_repl_draw``
+(instance ``u_check``), so the draw harness and the slice harness check the
+same three assertions. The queue fill never exceeds four words
 (``a_gen_fill``), every queued rank is below its region count for every
 count from 1 to 16 (``a_rank_range``), and the registered region counts and
 counts of set bits below each region agree with the registered bitmaps
-(``a_region_counts``).
+(``a_region_counts``). The runs of ``dbl_formal.sby`` and the bounded tasks
+``quiet_bmc`` and ``free_bitmap`` remove the checker's assertions, because
+the draw proofs hold them for every input of the unit.
 
 1.4 Tag stage harness
 ---------------------
@@ -237,10 +243,11 @@ Cut signals                                                     Replaced unit ou
 ``u_csr.walk_regions``                                          Regions the walker holds, so write 3 is taken or refused at will.
 ==============================================================  =================================================================
 
-The cut proofs take three checks of ``dbl_formal_part`` as assumptions
-(``chformal -assert2assume``). The first two remove behaviour that only the
-free inputs give, and the third limits the scope of the proof. The table
-below gives them.
+The cut proofs take checks of ``dbl_formal_part`` as assumptions
+(``chformal -assert2assume``). ``a_conf_miss`` removes behaviour that only
+the free tag data gives, ``a_scope_parts`` restates what the script's domains
+give the index unit, and ``a_scope_split`` limits the scope of the proof. The
+table below gives them.
 
 =================  ===========================================================================================
 Assumption         Statement
@@ -250,16 +257,29 @@ Assumption         Statement
 ``a_scope_split``  The script's B is neither empty nor all 16 regions.
 =================  ===========================================================================================
 
-``a_conf_miss`` and ``a_scope_parts`` are not proved on the slice. With free
-tag data a re-read after a tag write can turn the held miss into a
-hit. On the slice a re-read cannot bring the request's own line into its
-sets, because an install of that line in flight would have made the request
-merge. ``a_scope_parts`` restates what the script's domains give the index
-unit, which the cut leaves free. Both are asserted on the uncut slice by the
-``bmc`` task to depth 20, and ``a_conf_miss`` also by ``safety`` in the reset
-configuration and by ``dbl_props`` in simulation. ``a_scope_split`` is a
-limit of the proof, not a fact of the slice. A split with an empty partition
-is checked only by ``quiet_bmc`` and ``free_bitmap``, which are bounded.
+The unbounded proof (``cut_induct``) no longer assumes ``a_scope_parts``.
+Its lookups carry any of the 16 partitions in every cycle, those of the
+script's domains among them, so the proof covers every assignment of domains
+to partitions and needs nothing from the index unit or the domain table. It
+drops ``a_scope_parts`` and the invariant ``a_inv_parts`` that rests on it,
+and adds ``a_inv_empty`` (section 5.3). ``quiet_bmc`` and ``cut_reach`` still
+assume ``a_scope_parts``.
+
+``a_conf_miss`` is not proved on the slice. With free tag data a re-read
+after a tag write can turn the held miss into a hit, and the decision then
+fires as a hit while the conflict engine still runs. On the slice a re-read
+cannot bring the request's own line into its sets, because an install of
+that line in flight would have made the request merge, but a proof of this
+needs the tracker search and the stores, which the cut leaves free.
+``a_conf_miss`` is asserted on the uncut slice by ``safety`` to depth 28 in
+the reset configuration, by ``bmc`` to depth 20 with both partitions, and by
+``dbl_props`` in simulation. A run on a copy of the RTL in which the decision
+waits for the engine whatever its outcome (``conf_wait`` of ``dbl_tag``
+raised while ``conf_busy``) proved ``cut_induct`` without ``a_conf_miss``,
+with ``a_inv_conf_hold`` widened to read and write hits. That change is not
+in the RTL. ``a_scope_split`` is a limit of the proof, not a fact of the
+slice. A split with an empty partition is checked only by ``quiet_bmc`` and
+``free_bitmap``, which are bounded.
 
 3. Properties
 =============
@@ -423,11 +443,11 @@ properties 1 to 4 add no solver work to them.
 ===============  =========================================================================================================  =====================================================  ======================================================================
 Task             Asserted                                                                                                   Assumed                                                Removed
 ===============  =========================================================================================================  =====================================================  ======================================================================
-``cut_induct``   ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, invariants                                      ``a_conf_miss``, ``a_scope_parts``, ``a_scope_split``
+``cut_induct``   ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, invariants                                      ``a_conf_miss``, ``a_scope_split``                     ``a_scope_parts``, ``a_inv_parts``
 ``bmc``          ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, ``a_conf_miss``, ``a_scope_parts``, invariants                                                         ``a_scope_split``
 ``quiet_bmc``    ``a_conf_quiet``                                                                                           ``a_conf_miss``, ``a_scope_parts``                     invariants, ``a_draw_region``, ``a_install_region``, ``a_scope_split``
 ``free_bitmap``  ``a_draw_region``, ``a_install_region``                                                                    ``a_conf_quiet``                                       invariants, ``a_conf_miss``
-``cut_reach``    covers of ``u_part``                                                                                       as ``cut_induct``
+``cut_reach``    covers of ``u_part``                                                                                       ``a_conf_miss``, ``a_scope_parts``, ``a_scope_split``
 ===============  =========================================================================================================  =====================================================  ======================================================================
 
 ``free_bitmap`` reads the harness without the script (``PARTS`` = 0) and
@@ -535,23 +555,21 @@ address out while a tracker for it is active, and none was written.
 The draw unit proofs (``dbl_draw.sby``) hold property 4 for both candidates
 at the three sizes without a depth limit. On the slice one run of
 ``cut_induct`` proved the property without a depth limit on the cut model of
-section 2.5, for every install
-kind of section 3.2, under the register script with a split that leaves
-regions to both partitions, and under the unproved assumptions
-``a_conf_miss`` and ``a_scope_parts``. The induction adds the invariants of
-the table below. None constrains the tag and metadata stores, the trackers
-or the memory model.
+section 2.5, for every install kind of section 3.2 and for lookups of every
+partition, under the register script with a split that leaves regions to
+both partitions, and under the unproved assumption ``a_conf_miss``. The
+induction adds the three invariants of ``dbl_draw_check`` (section 1.3) and
+those of the table below. None constrains the tag and metadata stores, the
+trackers or the memory model.
 
 =======================  ====================================================================================================================================================================================================================================================================================
 Invariant                Statement
 =======================  ====================================================================================================================================================================================================================================================================================
-``a_inv_gen_fill``       The draw queue holds at most four words.
-``a_inv_rank_range``     Every queued rank is below its region count, for every count from 1 to 16.
-``a_inv_region_counts``  The registered region counts and the counts of set bits below each region agree with the registered bitmaps of the draw unit.
 ``a_inv_draw_port``      While the compare or decision stage holds an operation, the partition on the draw port is the decision stage's while it refills its candidate or the compare stage is empty, and the compare stage's otherwise.
 ``a_inv_candidate``      A decision with a valid candidate knows its draw, its empty flag matches the registered bitmap of its partition, and unless that bitmap is empty the candidate's region is set in it.
 ``a_inv_draw_head``      A valid queue head of a non-empty bitmap lies in the current bitmap of the port's partition.
 ``a_inv_draw_next``      As ``a_inv_draw_head`` for the word behind the head.
+``a_inv_empty``          With a split that leaves both partitions regions, a decision whose draw is known and found regions is of a partition that still owns regions.
 ``a_inv_conf_owner``     While the conflict engine runs or holds a result, the decision stage holds an operation.
 ``a_inv_conf_hold``      With a split that leaves both partitions regions, while the conflict engine runs the decision is past its first cycle, is a miss that installs, and its empty flag is clear and its partition owns regions.
 ``a_inv_conf_state``     A result is held only in the idle state, and the drain and relocation states occur only during relocation attempts.
@@ -559,7 +577,7 @@ Invariant                Statement
 ``a_inv_conf_rank``      From the pick state on, every candidate's rank is the number of masked candidates before it, the count is the number of masked candidates, and in the select state the pick is below the count.
 ``a_inv_conf_choice``    A held conflict choice names an entry in the current bitmap of the decision's partition.
 ``a_inv_script``         Up to write 2 the tag RAM clear is not done and the bitmaps hold their reset values. After write 2 partition 0 holds not B, partition 1 holds nothing or B (B once write 3 is taken) and the others nothing. ``PREADY`` is high in every access phase, and write 2 is never refused.
-``a_inv_parts``          The compare and decision stages hold operations of partition 0, or of partition 1 once write 3 has been taken.
+``a_inv_parts``          The compare and decision stages hold operations of partition 0, or of partition 1 once write 3 has been taken. Left out of ``cut_induct``.
 ``a_inv_quiet``          Before the tag RAM clear is done, the compare and decision stages are empty and the conflict engine is idle with no result.
 =======================  ====================================================================================================================================================================================================================================================================================
 
@@ -657,6 +675,29 @@ holds and ``BOUND`` = 24 does not, so it is expected and not a defect. No
 slice pass covers a request on the R3 or R7 path or a request taken while all
 trackers are active.
 
+The ``loaded`` task checks the same assertion on the model of section 2.2,
+with the data RAMs cut and every memory in flip-flops, under ``abc bmc3``.
+The watched ID is a free constant, so every request that the depth reaches
+is checked, whatever the load behind it. The table below gives its runs at
+M = 1, made by hand under a load of about 12 to 20.
+
+===================================  ==========================================================================================================================  ====
+Run                                  Result                                                                                                                      Time
+===================================  ==========================================================================================================================  ====
+``BOUND`` = 32, depth 44             Fails at step 41. The first request, a partial Write taken at step 8, is answered after 33 cycles, behind 7 later requests  37 s
+``BOUND`` = 40, depth 52 (the file)  No counterexample to step 48. Step 49 did not finish in 25 minutes, and the run was stopped
+===================================  ==========================================================================================================================  ====
+
+Steps up to 48 can fail only for requests taken by step 6, and the first
+request is taken at step 7 or later, so the second run states nothing. A
+check of the derived figure for a full pool (385 cycles at M = 1) would need
+a depth of about 400, and a check of the figure for a lone request (73
+cycles) a depth of about 82. The solver did not get past step 48 on this
+model, so property 5 on a loaded slice is neither proved nor bounded at a
+depth that reaches a request's bound. The interface specification states no
+response bound for a request, so the figure of the derivation above is the
+only one checked against.
+
 5.5 Status
 ----------
 
@@ -668,8 +709,8 @@ No.  Status
 1    Bounded on the slice, depth 34 (``deep``) and 28 in the CI set (``safety``), past the first hit and the first eviction of a valid entry. No counterexample. Not proved.
 2    Bounded as property 1. No counterexample. Not proved.
 3    Bounded as property 1. No counterexample. Hits are reachable from step 24 and replayed hits by step 30.
-4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind (``part_cut_induct``, CI set), under the register script with both partitions owning regions and the unproved assumptions ``a_conf_miss`` and ``a_scope_parts``. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
-5    Redraw and replay terms proved on the tag stage. Bounded on the slice at M = 1 for the first request only (``BOUND`` = 24, depth 33). The derived bound is not proved.
+4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind and lookups of every partition (``part_cut_induct``, CI set), under the register script with both partitions owning regions and the unproved assumption ``a_conf_miss``. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
+5    Redraw and replay terms proved on the tag stage. Bounded on the slice at M = 1 for the first request only (``BOUND`` = 24, depth 33). Under load the first request already exceeds 32 cycles (``loaded``, step 41), and no run reached the depth of a request's derived bound. Not proved, and not bounded for a loaded slice.
 ===  ============================================================================================================================================================================================================================================================================================================================================================================================================================================================
 
 6. Simulation Versions
