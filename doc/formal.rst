@@ -536,14 +536,28 @@ Invariant           Statement
 ``a_inv_replay``    A replay in the decision stage that will not be squashed belongs to an active tracker that replays under the replay's generation.
 ==================  ====================================================================================================================================================================================================================================================================================================================================
 
-The induction step still fails in ``a_inv_tracker``. The ``invariants`` task
-shows that this invariant is false on this RTL, at step 18 of a trace from
-reset. A tracker leaves its wait for the read phase when its victim is
+An earlier form of ``a_inv_tracker`` was false on this RTL, at step 18 of a
+trace from reset. A tracker leaves its wait for the read phase when its victim is
 resolved (``i_resolved_valid`` of ``dbl_mshr_wait``), while its install is
 still on the pending list with a busy entry. The fault lies in the
 invariant, not in the RTL, and no property of the requirements fails in that
-trace. It must allow a tracker whose victim is resolved and whose install's
-seq the mark has not yet passed, and that was not written. ``pdr`` (``abc
+trace. The invariant now allows a pending install's tracker in any phase
+until its mark arrives (``marked`` of ``dbl_mshr_trk``), and requires an
+entry that is not busy only of a holding tracker whose mark has arrived. The
+``invariants`` run (BMC from reset) then passed step 20 without a
+counterexample and was stopped there. ``a_inv_quiet`` now also holds the
+region walker and the conflict engine idle before the tag RAM clear is done,
+because the induction started a walker lookup before it.
+
+The induction step then fails in ``a_inv_lock`` and ``a_inv_tracker`` at a
+replayed waiter that becomes the primary of a tracker (``DEC_REPLAY_PRIMARY``)
+whose held entry is still on the pending list, so that the entry loses its
+lock. The witness task ``reach_primary_busy`` (``REACH`` = 11) asks for that
+event on the slice. It found none up to step 28 and did not finish step 29
+within an hour on the loaded machine, so it is not known whether the event is
+reachable. If it is not, ``a_inv_tracker`` needs a bound on the phases of a
+holding tracker whose entry is busy. The induction of properties 1 to 3 is
+therefore still open. ``pdr`` (``abc
 pdr`` on properties 1 to 4 without the invariants) ran 14 minutes without a
 result. Property 2 would further need invariants that place every tag in the
 set of its address under the index function and keep a second install of an
