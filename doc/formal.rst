@@ -428,6 +428,8 @@ File                Task                                                        
 ``dbl_bound.sby``   ``tag_reach``                                                           tag stage                                    smtbmc bitwuzla  cover, depth 16             by hand
 ``dbl_bound.sby``   ``reach``                                                               slice, M = 1                                 smtbmc bitwuzla  cover, depth 26             ``formal-deep``
 ``dbl_bound.sby``   ``bound``                                                               slice, M = 1, ``BOUND`` = 24                 smtbmc bitwuzla  BMC, depth 33               ``formal-deep``
+``dbl_bound.sby``   ``loaded``                                                              slice, lean, M = 1, ``BOUND`` = 40           abc bmc3         BMC, depth 52               by hand
+``dbl_formal.sby``  ``reach_primary_busy``                                                  slice, lean, ``REACH`` = 11                  abc bmc3         witness, depth 40           by hand
 ==================  ======================================================================  ===========================================  ===============  ==========================  ===============
 
 ``safety`` and ``deep`` assert properties 1 to 3 and, in the reset
@@ -806,17 +808,19 @@ assertion of ``dbl_props``.
 
 The following was not run or not proved:
 
-* Properties 1 to 3 are bounded only. The induction fails in the stale
-  invariant ``a_inv_tracker``, property 2 lacks the invariants it needs, and
-  ``abc pdr`` gave no result.
-* Property 4 on the slice rests on ``a_conf_miss`` and ``a_scope_parts``,
-  which are checked only to depth 20 and in simulation. Splits with an empty
-  partition and writes of ``PART_REGIONS`` under traffic are bounded only.
-  An install after a relocation was not reached by any trace, and the slice
-  makes no relocation without a write of ``MODE``.
-* Property 5 is not proved for a loaded slice, and no slice pass covers a
-  request on the R3 or R7 path. No run was made with M above 1. The tracker
-  side of R3 has no harness.
+* Properties 1 to 3 are bounded only. The induction fails in ``a_inv_lock``
+  and ``a_inv_tracker`` (section 5.2), property 2 lacks the invariants it
+  needs, and ``abc pdr`` gave no result.
+* Property 4 on the slice rests on ``a_conf_miss``, which is checked only to
+  depth 28 and in simulation. A change of ``conf_wait`` in ``dbl_tag`` would
+  make it unnecessary (section 2.5). Splits with an empty partition and writes
+  of ``PART_REGIONS`` under traffic are bounded only. An install after a
+  relocation was not reached by any trace, and the slice makes no relocation
+  without a write of ``MODE``.
+* Property 5 is not proved for a loaded slice, and no run reached the depth
+  of a loaded request's bound (section 5.4). No slice pass covers a request on
+  the R3 or R7 path. No run was made with M above 1. The tracker side of R3
+  has no harness. The interface specification states no response bound.
 * The permutation of ``dbl_perm`` is not checked by these harnesses.
 * The RTL's own assertions take part in no formal run.
 * ``dbl_props`` was not run at the layout and full sizes.
