@@ -759,9 +759,12 @@ Assertion               Size    Check
 The store scans are left out at the layout and full sizes, where a store has
 thousands of words. The testbench reuses request IDs, so ``a_answer_id``
 bounds the time between answers of one ID rather than each request's wait.
-``RESPONSE_BOUND`` is 65,536 at every size. At most 64 pooled requests are
-ahead of any request, and each holds it for less than 1,024 cycles at the
-slowest memory the tests configure.
+``RESPONSE_BOUND`` is 131,072 at every size. At most 64 pooled requests are
+ahead of any request, and each holds it for less than 2,048 cycles at the
+slowest memory the tests configure (400 cycles per round trip). That covers a
+wait for a write-back entry of 3 x (405 + 16) cycles, the bound of the
+interface specification, section 8.5, with its write latency, and the read
+after it.
 
 The conflict engine carries its own assertions in the RTL, ``a_conf_quiet``,
 ``a_conf_known`` and ``a_choice_region`` of ``dbl_tag`` and

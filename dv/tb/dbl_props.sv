@@ -8,9 +8,11 @@ module dbl_props
 #(
   parameter int unsigned PEND_DEPTH     = 8,
   // At most 64 pooled requests are ahead of any request, and each holds it
-  // for less than 1024 cycles at the slowest test memory (400 cycles per
-  // read or write round trip), so 64 x 1024 covers every size.
-  parameter int unsigned RESPONSE_BOUND = 65536
+  // for less than 2048 cycles at the slowest test memory (400 cycles per
+  // round trip): a write-back entry within 3 x (405 + 16) cycles, as the
+  // interface specification gives in section 8.5, then its read. So
+  // 64 x 2048 covers every size.
+  parameter int unsigned RESPONSE_BOUND = 131072
 ) (
   input  logic                            i_clk,
   input  logic                            i_rst_n,
