@@ -463,27 +463,29 @@ step 12 on (``skip``).
 5.1 CI set
 ----------
 
-The CI set was last run with ``make -j6 formal`` on this RTL and harness,
-six runs side by side on the shared 8-thread machine, under a one-minute
-load of 2 to 4. The whole target took about 2.5 minutes. The table below
-gives its lines. The times are wall-clock times and include the model build,
-which is most of the time of a run on ``abc`` up to depth 28.
+The CI set was last run with ``make -j3 formal`` on this RTL and harness,
+three runs side by side on the shared 8-thread machine, under a one-minute
+load of about 20 to 40. The whole target took about 4.5 minutes. The table
+below gives its lines. The times are wall-clock times and include the model
+build, which is most of the time of a run on ``abc`` up to depth 28.
 
 ===================  ====================================  =====
 Run                  Result                                Time
 ===================  ====================================  =====
-``bound_tag``        Proved                                5 s
-``draw_full``        Proved                                105 s
-``formal_safety``    Bounded, depth 28, no counterexample  125 s
-``part_cut_induct``  Proved                                140 s
-``draw_formal``      Proved                                143 s
-``draw_layout``      Proved                                147 s
+``bound_tag``        Proved                                9 s
+``draw_layout``      Proved                                75 s
+``draw_formal``      Proved                                78 s
+``draw_full``        Proved                                79 s
+``part_cut_induct``  Proved                                82 s
+``formal_safety``    Bounded, depth 28, no counterexample  181 s
 ===================  ====================================  =====
 
+With every run side by side (``make -j8``, as CI runs it) the target takes
+as long as its longest run, ``formal_safety``, which took 92 to 446 s in the
+runs of this release depending on the load. ``part_cut_induct`` took 83 to
+260 s after the change of section 2.5, against 140 to 224 s before it.
 Before the bound checker was limited to the bound runs, the induction step
-of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes. Earlier
-runs of the same set took 92 to 141 s for ``safety``, 125 to 181 s for the
-draw proofs and 4 to 6 s for ``tag``, under a load of about 6 to 14.
+of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes.
 
 5.2 Store properties 1 to 3
 ---------------------------
