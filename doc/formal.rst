@@ -106,13 +106,19 @@ partition, the generator key and reseed, and the tracker locks. It uses the
 real ``dbl_perm``. It is read three times, with ``DBL_CFG_FORMAL``, with
 ``DBL_CFG_LAYOUT`` and with neither define for the full size. The unit
 presents two candidates, the queue head (``o_draw_*``) and the word behind
-it (``o_draw_next_*``), and property 4 is asserted for both. The harness also
-asserts three invariants that the induction needs, two of which the unit
-checks itself only in simulation. The queue fill never exceeds four words
+it (``o_draw_next_*``), and property 4 is asserted for both.
+
+The induction needs three invariants of the unit, which the checker module
+``dbl_draw_check`` (``formal/dbl_draw_check.sv``) holds. A ``bind``
+statement at the end of that file places it in every ``dbl_repl_draw``
+(instance ``u_check``), so the draw harness and the slice harness check the
+same three assertions. The queue fill never exceeds four words
 (``a_gen_fill``), every queued rank is below its region count for every
 count from 1 to 16 (``a_rank_range``), and the registered region counts and
 counts of set bits below each region agree with the registered bitmaps
-(``a_region_counts``).
+(``a_region_counts``). The runs of ``dbl_formal.sby`` and the bounded tasks
+``quiet_bmc`` and ``free_bitmap`` remove the checker's assertions, because
+the draw proofs hold them for every input of the unit.
 
 1.4 Tag stage harness
 ---------------------
@@ -237,10 +243,11 @@ Cut signals                                                     Replaced unit ou
 ``u_csr.walk_regions``                                          Regions the walker holds, so write 3 is taken or refused at will.
 ==============================================================  =================================================================
 
-The cut proofs take three checks of ``dbl_formal_part`` as assumptions
-(``chformal -assert2assume``). The first two remove behaviour that only the
-free inputs give, and the third limits the scope of the proof. The table
-below gives them.
+The cut proofs take checks of ``dbl_formal_part`` as assumptions
+(``chformal -assert2assume``). ``a_conf_miss`` removes behaviour that only
+the free tag data gives, ``a_scope_parts`` restates what the script's domains
+give the index unit, and ``a_scope_split`` limits the scope of the proof. The
+table below gives them.
 
 =================  ===========================================================================================
 Assumption         Statement
@@ -250,16 +257,29 @@ Assumption         Statement
 ``a_scope_split``  The script's B is neither empty nor all 16 regions.
 =================  ===========================================================================================
 
-``a_conf_miss`` and ``a_scope_parts`` are not proved on the slice. With free
-tag data a re-read after a tag write can turn the held miss into a
-hit. On the slice a re-read cannot bring the request's own line into its
-sets, because an install of that line in flight would have made the request
-merge. ``a_scope_parts`` restates what the script's domains give the index
-unit, which the cut leaves free. Both are asserted on the uncut slice by the
-``bmc`` task to depth 20, and ``a_conf_miss`` also by ``safety`` in the reset
-configuration and by ``dbl_props`` in simulation. ``a_scope_split`` is a
-limit of the proof, not a fact of the slice. A split with an empty partition
-is checked only by ``quiet_bmc`` and ``free_bitmap``, which are bounded.
+The unbounded proof (``cut_induct``) no longer assumes ``a_scope_parts``.
+Its lookups carry any of the 16 partitions in every cycle, those of the
+script's domains among them, so the proof covers every assignment of domains
+to partitions and needs nothing from the index unit or the domain table. It
+drops ``a_scope_parts`` and the invariant ``a_inv_parts`` that rests on it,
+and adds ``a_inv_empty`` (section 5.3). ``quiet_bmc`` and ``cut_reach`` still
+assume ``a_scope_parts``.
+
+``a_conf_miss`` is not proved on the slice. With free tag data a re-read
+after a tag write can turn the held miss into a hit, and the decision then
+fires as a hit while the conflict engine still runs. On the slice a re-read
+cannot bring the request's own line into its sets, because an install of
+that line in flight would have made the request merge, but a proof of this
+needs the tracker search and the stores, which the cut leaves free.
+``a_conf_miss`` is asserted on the uncut slice by ``safety`` to depth 28 in
+the reset configuration, by ``bmc`` to depth 20 with both partitions, and by
+``dbl_props`` in simulation. A run on a copy of the RTL in which the decision
+waits for the engine whatever its outcome (``conf_wait`` of ``dbl_tag``
+raised while ``conf_busy``) proved ``cut_induct`` without ``a_conf_miss``,
+with ``a_inv_conf_hold`` widened to read and write hits. That change is not
+in the RTL. ``a_scope_split`` is a limit of the proof, not a fact of the
+slice. A split with an empty partition is checked only by ``quiet_bmc`` and
+``free_bitmap``, which are bounded.
 
 3. Properties
 =============
@@ -408,6 +428,8 @@ File                Task                                                        
 ``dbl_bound.sby``   ``tag_reach``                                                           tag stage                                    smtbmc bitwuzla  cover, depth 16             by hand
 ``dbl_bound.sby``   ``reach``                                                               slice, M = 1                                 smtbmc bitwuzla  cover, depth 26             ``formal-deep``
 ``dbl_bound.sby``   ``bound``                                                               slice, M = 1, ``BOUND`` = 24                 smtbmc bitwuzla  BMC, depth 33               ``formal-deep``
+``dbl_bound.sby``   ``loaded``                                                              slice, lean, M = 1, ``BOUND`` = 40           abc bmc3         BMC, depth 52               by hand
+``dbl_formal.sby``  ``reach_primary_busy``                                                  slice, lean, ``REACH`` = 11                  abc bmc3         witness, depth 40           by hand
 ==================  ======================================================================  ===========================================  ===============  ==========================  ===============
 
 ``safety`` and ``deep`` assert properties 1 to 3 and, in the reset
@@ -423,11 +445,11 @@ properties 1 to 4 add no solver work to them.
 ===============  =========================================================================================================  =====================================================  ======================================================================
 Task             Asserted                                                                                                   Assumed                                                Removed
 ===============  =========================================================================================================  =====================================================  ======================================================================
-``cut_induct``   ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, invariants                                      ``a_conf_miss``, ``a_scope_parts``, ``a_scope_split``
+``cut_induct``   ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, invariants                                      ``a_conf_miss``, ``a_scope_split``                     ``a_scope_parts``, ``a_inv_parts``
 ``bmc``          ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, ``a_conf_miss``, ``a_scope_parts``, invariants                                                         ``a_scope_split``
 ``quiet_bmc``    ``a_conf_quiet``                                                                                           ``a_conf_miss``, ``a_scope_parts``                     invariants, ``a_draw_region``, ``a_install_region``, ``a_scope_split``
 ``free_bitmap``  ``a_draw_region``, ``a_install_region``                                                                    ``a_conf_quiet``                                       invariants, ``a_conf_miss``
-``cut_reach``    covers of ``u_part``                                                                                       as ``cut_induct``
+``cut_reach``    covers of ``u_part``                                                                                       ``a_conf_miss``, ``a_scope_parts``, ``a_scope_split``
 ===============  =========================================================================================================  =====================================================  ======================================================================
 
 ``free_bitmap`` reads the harness without the script (``PARTS`` = 0) and
@@ -441,27 +463,29 @@ step 12 on (``skip``).
 5.1 CI set
 ----------
 
-The CI set was last run with ``make -j6 formal`` on this RTL and harness,
-six runs side by side on the shared 8-thread machine, under a one-minute
-load of 2 to 4. The whole target took about 2.5 minutes. The table below
-gives its lines. The times are wall-clock times and include the model build,
-which is most of the time of a run on ``abc`` up to depth 28.
+The CI set was last run with ``make -j3 formal`` on this RTL and harness,
+three runs side by side on the shared 8-thread machine, under a one-minute
+load of about 20 to 40. The whole target took about 4.5 minutes. The table
+below gives its lines. The times are wall-clock times and include the model
+build, which is most of the time of a run on ``abc`` up to depth 28.
 
 ===================  ====================================  =====
 Run                  Result                                Time
 ===================  ====================================  =====
-``bound_tag``        Proved                                5 s
-``draw_full``        Proved                                105 s
-``formal_safety``    Bounded, depth 28, no counterexample  125 s
-``part_cut_induct``  Proved                                140 s
-``draw_formal``      Proved                                143 s
-``draw_layout``      Proved                                147 s
+``bound_tag``        Proved                                9 s
+``draw_layout``      Proved                                75 s
+``draw_formal``      Proved                                78 s
+``draw_full``        Proved                                79 s
+``part_cut_induct``  Proved                                82 s
+``formal_safety``    Bounded, depth 28, no counterexample  181 s
 ===================  ====================================  =====
 
+With every run side by side (``make -j8``, as CI runs it) the target takes
+as long as its longest run, ``formal_safety``, which took 92 to 446 s in the
+runs of this release depending on the load. ``part_cut_induct`` took 83 to
+260 s after the change of section 2.5, against 140 to 224 s before it.
 Before the bound checker was limited to the bound runs, the induction step
-of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes. Earlier
-runs of the same set took 92 to 141 s for ``safety``, 125 to 181 s for the
-draw proofs and 4 to 6 s for ``tag``, under a load of about 6 to 14.
+of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes.
 
 5.2 Store properties 1 to 3
 ---------------------------
@@ -516,14 +540,28 @@ Invariant           Statement
 ``a_inv_replay``    A replay in the decision stage that will not be squashed belongs to an active tracker that replays under the replay's generation.
 ==================  ====================================================================================================================================================================================================================================================================================================================================
 
-The induction step still fails in ``a_inv_tracker``. The ``invariants`` task
-shows that this invariant is false on this RTL, at step 18 of a trace from
-reset. A tracker leaves its wait for the read phase when its victim is
+An earlier form of ``a_inv_tracker`` was false on this RTL, at step 18 of a
+trace from reset. A tracker leaves its wait for the read phase when its victim is
 resolved (``i_resolved_valid`` of ``dbl_mshr_wait``), while its install is
 still on the pending list with a busy entry. The fault lies in the
 invariant, not in the RTL, and no property of the requirements fails in that
-trace. It must allow a tracker whose victim is resolved and whose install's
-seq the mark has not yet passed, and that was not written. ``pdr`` (``abc
+trace. The invariant now allows a pending install's tracker in any phase
+until its mark arrives (``marked`` of ``dbl_mshr_trk``), and requires an
+entry that is not busy only of a holding tracker whose mark has arrived. The
+``invariants`` run (BMC from reset) then passed step 20 without a
+counterexample and was stopped there. ``a_inv_quiet`` now also holds the
+region walker and the conflict engine idle before the tag RAM clear is done,
+because the induction started a walker lookup before it.
+
+The induction step then fails in ``a_inv_lock`` and ``a_inv_tracker`` at a
+replayed waiter that becomes the primary of a tracker (``DEC_REPLAY_PRIMARY``)
+whose held entry is still on the pending list, so that the entry loses its
+lock. The witness task ``reach_primary_busy`` (``REACH`` = 11) asks for that
+event on the slice. It found none up to step 28 and did not finish step 29
+within an hour on the loaded machine, so it is not known whether the event is
+reachable. If it is not, ``a_inv_tracker`` needs a bound on the phases of a
+holding tracker whose entry is busy. The induction of properties 1 to 3 is
+therefore still open. ``pdr`` (``abc
 pdr`` on properties 1 to 4 without the invariants) ran 14 minutes without a
 result. Property 2 would further need invariants that place every tag in the
 set of its address under the index function and keep a second install of an
@@ -535,23 +573,21 @@ address out while a tracker for it is active, and none was written.
 The draw unit proofs (``dbl_draw.sby``) hold property 4 for both candidates
 at the three sizes without a depth limit. On the slice one run of
 ``cut_induct`` proved the property without a depth limit on the cut model of
-section 2.5, for every install
-kind of section 3.2, under the register script with a split that leaves
-regions to both partitions, and under the unproved assumptions
-``a_conf_miss`` and ``a_scope_parts``. The induction adds the invariants of
-the table below. None constrains the tag and metadata stores, the trackers
-or the memory model.
+section 2.5, for every install kind of section 3.2 and for lookups of every
+partition, under the register script with a split that leaves regions to
+both partitions, and under the unproved assumption ``a_conf_miss``. The
+induction adds the three invariants of ``dbl_draw_check`` (section 1.3) and
+those of the table below. None constrains the tag and metadata stores, the
+trackers or the memory model.
 
 =======================  ====================================================================================================================================================================================================================================================================================
 Invariant                Statement
 =======================  ====================================================================================================================================================================================================================================================================================
-``a_inv_gen_fill``       The draw queue holds at most four words.
-``a_inv_rank_range``     Every queued rank is below its region count, for every count from 1 to 16.
-``a_inv_region_counts``  The registered region counts and the counts of set bits below each region agree with the registered bitmaps of the draw unit.
 ``a_inv_draw_port``      While the compare or decision stage holds an operation, the partition on the draw port is the decision stage's while it refills its candidate or the compare stage is empty, and the compare stage's otherwise.
 ``a_inv_candidate``      A decision with a valid candidate knows its draw, its empty flag matches the registered bitmap of its partition, and unless that bitmap is empty the candidate's region is set in it.
 ``a_inv_draw_head``      A valid queue head of a non-empty bitmap lies in the current bitmap of the port's partition.
 ``a_inv_draw_next``      As ``a_inv_draw_head`` for the word behind the head.
+``a_inv_empty``          With a split that leaves both partitions regions, a decision whose draw is known and found regions is of a partition that still owns regions.
 ``a_inv_conf_owner``     While the conflict engine runs or holds a result, the decision stage holds an operation.
 ``a_inv_conf_hold``      With a split that leaves both partitions regions, while the conflict engine runs the decision is past its first cycle, is a miss that installs, and its empty flag is clear and its partition owns regions.
 ``a_inv_conf_state``     A result is held only in the idle state, and the drain and relocation states occur only during relocation attempts.
@@ -559,7 +595,7 @@ Invariant                Statement
 ``a_inv_conf_rank``      From the pick state on, every candidate's rank is the number of masked candidates before it, the count is the number of masked candidates, and in the select state the pick is below the count.
 ``a_inv_conf_choice``    A held conflict choice names an entry in the current bitmap of the decision's partition.
 ``a_inv_script``         Up to write 2 the tag RAM clear is not done and the bitmaps hold their reset values. After write 2 partition 0 holds not B, partition 1 holds nothing or B (B once write 3 is taken) and the others nothing. ``PREADY`` is high in every access phase, and write 2 is never refused.
-``a_inv_parts``          The compare and decision stages hold operations of partition 0, or of partition 1 once write 3 has been taken.
+``a_inv_parts``          The compare and decision stages hold operations of partition 0, or of partition 1 once write 3 has been taken. Left out of ``cut_induct``.
 ``a_inv_quiet``          Before the tag RAM clear is done, the compare and decision stages are empty and the conflict engine is idle with no result.
 =======================  ====================================================================================================================================================================================================================================================================================
 
@@ -657,6 +693,29 @@ holds and ``BOUND`` = 24 does not, so it is expected and not a defect. No
 slice pass covers a request on the R3 or R7 path or a request taken while all
 trackers are active.
 
+The ``loaded`` task checks the same assertion on the model of section 2.2,
+with the data RAMs cut and every memory in flip-flops, under ``abc bmc3``.
+The watched ID is a free constant, so every request that the depth reaches
+is checked, whatever the load behind it. The table below gives its runs at
+M = 1, made by hand under a load of about 12 to 20.
+
+===================================  ==========================================================================================================================  ====
+Run                                  Result                                                                                                                      Time
+===================================  ==========================================================================================================================  ====
+``BOUND`` = 32, depth 44             Fails at step 41. The first request, a partial Write taken at step 8, is answered after 33 cycles, behind 7 later requests  37 s
+``BOUND`` = 40, depth 52 (the file)  No counterexample to step 48. Step 49 did not finish in 25 minutes, and the run was stopped
+===================================  ==========================================================================================================================  ====
+
+Steps up to 48 can fail only for requests taken by step 6, and the first
+request is taken at step 7 or later, so the second run states nothing. A
+check of the derived figure for a full pool (385 cycles at M = 1) would need
+a depth of about 400, and a check of the figure for a lone request (73
+cycles) a depth of about 82. The solver did not get past step 48 on this
+model, so property 5 on a loaded slice is neither proved nor bounded at a
+depth that reaches a request's bound. The interface specification states no
+response bound for a request, so the figure of the derivation above is the
+only one checked against.
+
 5.5 Status
 ----------
 
@@ -668,8 +727,8 @@ No.  Status
 1    Bounded on the slice, depth 34 (``deep``) and 28 in the CI set (``safety``), past the first hit and the first eviction of a valid entry. No counterexample. Not proved.
 2    Bounded as property 1. No counterexample. Not proved.
 3    Bounded as property 1. No counterexample. Hits are reachable from step 24 and replayed hits by step 30.
-4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind (``part_cut_induct``, CI set), under the register script with both partitions owning regions and the unproved assumptions ``a_conf_miss`` and ``a_scope_parts``. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
-5    Redraw and replay terms proved on the tag stage. Bounded on the slice at M = 1 for the first request only (``BOUND`` = 24, depth 33). The derived bound is not proved.
+4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind and lookups of every partition (``part_cut_induct``, CI set), under the register script with both partitions owning regions and the unproved assumption ``a_conf_miss``. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
+5    Redraw and replay terms proved on the tag stage. Bounded on the slice at M = 1 for the first request only (``BOUND`` = 24, depth 33). Under load the first request already exceeds 32 cycles (``loaded``, step 41), and no run reached the depth of a request's derived bound. Not proved, and not bounded for a loaded slice.
 ===  ============================================================================================================================================================================================================================================================================================================================================================================================================================================================
 
 6. Simulation Versions
@@ -702,9 +761,12 @@ Assertion               Size    Check
 The store scans are left out at the layout and full sizes, where a store has
 thousands of words. The testbench reuses request IDs, so ``a_answer_id``
 bounds the time between answers of one ID rather than each request's wait.
-``RESPONSE_BOUND`` is 65,536 at every size. At most 64 pooled requests are
-ahead of any request, and each holds it for less than 1,024 cycles at the
-slowest memory the tests configure.
+``RESPONSE_BOUND`` is 131,072 at every size. At most 64 pooled requests are
+ahead of any request, and each holds it for less than 2,048 cycles at the
+slowest memory the tests configure (400 cycles per round trip). That covers a
+wait for a write-back entry of 3 x (405 + 16) cycles, the bound of the
+interface specification, section 8.5, with its write latency, and the read
+after it.
 
 The conflict engine carries its own assertions in the RTL, ``a_conf_quiet``,
 ``a_conf_known`` and ``a_choice_region`` of ``dbl_tag`` and
@@ -751,17 +813,19 @@ assertion of ``dbl_props``.
 
 The following was not run or not proved:
 
-* Properties 1 to 3 are bounded only. The induction fails in the stale
-  invariant ``a_inv_tracker``, property 2 lacks the invariants it needs, and
-  ``abc pdr`` gave no result.
-* Property 4 on the slice rests on ``a_conf_miss`` and ``a_scope_parts``,
-  which are checked only to depth 20 and in simulation. Splits with an empty
-  partition and writes of ``PART_REGIONS`` under traffic are bounded only.
-  An install after a relocation was not reached by any trace, and the slice
-  makes no relocation without a write of ``MODE``.
-* Property 5 is not proved for a loaded slice, and no slice pass covers a
-  request on the R3 or R7 path. No run was made with M above 1. The tracker
-  side of R3 has no harness.
+* Properties 1 to 3 are bounded only. The induction fails in ``a_inv_lock``
+  and ``a_inv_tracker`` (section 5.2), property 2 lacks the invariants it
+  needs, and ``abc pdr`` gave no result.
+* Property 4 on the slice rests on ``a_conf_miss``, which is checked only to
+  depth 28 and in simulation. A change of ``conf_wait`` in ``dbl_tag`` would
+  make it unnecessary (section 2.5). Splits with an empty partition and writes
+  of ``PART_REGIONS`` under traffic are bounded only. An install after a
+  relocation was not reached by any trace, and the slice makes no relocation
+  without a write of ``MODE``.
+* Property 5 is not proved for a loaded slice, and no run reached the depth
+  of a loaded request's bound (section 5.4). No slice pass covers a request on
+  the R3 or R7 path. No run was made with M above 1. The tracker side of R3
+  has no harness. The interface specification states no response bound.
 * The permutation of ``dbl_perm`` is not checked by these harnesses.
 * The RTL's own assertions take part in no formal run.
 * ``dbl_props`` was not run at the layout and full sizes.

@@ -7,6 +7,7 @@
 safety deep: lean aig
 reach_hit reach_evict reach_writeback reach_release: lean aig witness
 reach_replay_hit: lean aig witness late
+reach_primary_busy: lean aig witness
 pdr induct: lean
 invariants: lean aig
 
@@ -43,10 +44,14 @@ reach_evict: read_slang -f files.f --top dbl_formal_top -G REACH=2 -G PAST_HOLDS
 reach_writeback: read_slang -f files.f --top dbl_formal_top -G REACH=3 -G PAST_HOLDS=1
 reach_release: read_slang -f files.f --top dbl_formal_top -G REACH=4 -G PAST_HOLDS=1
 reach_replay_hit: read_slang -f files.f --top dbl_formal_top -G REACH=5 -G PAST_HOLDS=1
+reach_primary_busy: read_slang -f files.f --top dbl_formal_top -G REACH=11
 pdr: read_slang -f files.f --top dbl_formal_top
 induct: read_slang -f files.f --top dbl_formal_top -G INDUCT=1 -G BIJECTION_ONLY=1
 invariants: read_slang -f files.f --top dbl_formal_top -G INDUCT=1
 prep -top dbl_formal_top
+
+# The draw unit invariants are proved by dbl_draw.sby
+chformal -remove c:u_dut.u_repl.u_draw.u_check.*
 
 # Data RAMs cut, none of their bits reaches a check
 lean: cutpoint t:$mem_v2 dbl_formal_top/u_dut.u_data.g_bank* dbl_formal_top/u_dut.u_data.bank_line_r dbl_formal_top/u_dut.u_data.u_hold.* dbl_formal_top/u_dut.u_ingress.u_pool.g_pool* dbl_formal_top/u_dut.u_mshr.u_wbb.u_ram.* %u %u %u %u %i
@@ -97,6 +102,7 @@ formal/dbl_formal_pkg.sv  dbl_formal_pkg.sv
 formal/lib/dbl_ram_sp.sv  lib/dbl_ram_sp.sv
 formal/lib/dbl_ram_2p.sv  lib/dbl_ram_2p.sv
 formal/lib/dbl_perm.sv    lib/dbl_perm.sv
+formal/dbl_draw_check.sv    dbl_draw_check.sv
 formal/dbl_formal_bound.sv  dbl_formal_bound.sv
 formal/dbl_formal_part.sv   dbl_formal_part.sv
 formal/dbl_formal_top.sv  dbl_formal_top.sv

@@ -19,6 +19,7 @@ rtl/dbl_tag_conf.sv
 rtl/dbl_tag_dec.sv
 rtl/dbl_tag.sv
 rtl/dbl_repl_draw.sv
+formal/dbl_draw_check.sv
 rtl/dbl_repl_meta.sv
 rtl/dbl_repl_count.sv
 rtl/dbl_repl_exec.sv
