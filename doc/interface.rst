@@ -726,7 +726,8 @@ own older requests.
 Every admitted request takes a miss entry. A hit gives it back at its
 decision. A miss keeps it while the request is served and while later
 requests to its line address wait behind it, and every later request to that
-address joins it, whatever its domain. Waiting requests replay in request
+address joins it, whatever its domain. A request that joins a miss entry
+gives its own back at its decision. Waiting requests replay in request
 order once the request ahead of them has been answered. Partition ``p`` holds
 ``E[p]`` miss entries. It may take one while
 ``E[p] < MAX[p] + MISS_ENTRIES - TRACKERS`` and either ``E[p] < MIN[p]`` or
