@@ -5,7 +5,8 @@
 
 # Inputs come from the environment, set by the Makefile:
 #   SYN_TOP, SYN_FLIST, SYN_SDC, SYN_OUT, SYN_LIBS (macros last), SYN_DONT_USE,
-#   SYN_UNITS (instance names), SYN_THREADS
+#   SYN_UNITS (instance names), SYN_THREADS, and SYN_STAGES (optional folder
+#   of stage files for the equivalence check)
 
 proc env_value {name} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
@@ -76,7 +77,13 @@ set_max_fanout 12 [current_design]
 # Build
 # ------------------------------------------------------------------------------
 
-synthesize
+# Stage files for the equivalence check, when a folder is given
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  file mkdir $::env(SYN_STAGES)
+  synthesize -stages $::env(SYN_STAGES)
+} else {
+  synthesize
+}
 write_netlist -flat -paths $out_dir/$top.v
 
 # ------------------------------------------------------------------------------

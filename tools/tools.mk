@@ -58,3 +58,16 @@ PNR_CMD        = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(OPENROAD_EXE) \
 
 # $(1) job file, written as the reference subcommand of the synthesis tool shows
 EQ_CMD         = eqcheck --config $(1)
+
+# One proof: reference, job file and eqcheck run, see tools/eqcheck_run.py
+EQ_RUN         = python3 tools/eqcheck_run.py
+
+# ------------------------------------------------------------------------------
+# Gate-level simulation
+# ------------------------------------------------------------------------------
+
+# $(1) netlist, $(2) seed, $(3) plusargs. Four-state, so every register of the
+# netlist starts unknown. Timing checks of the cell models are off.
+GLS_CMD        = poppy sim --timescale 1ns/1ps -nospecify -f dv/gls/dbl_gls.f \
+                 -f dv/macros/dbl_macros.f $(addprefix -v ,$(GLS_CELLS)) $(1) \
+                 --top dbl_gls_tb --seed $(2) $(3)

@@ -1,0 +1,136 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# eqcheck_run.py
+# One equivalence proof of a netlist against its RTL
+# ==============================================================================
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import time
+
+# ------------------------------------------------------------------------------
+# Arguments
+# ------------------------------------------------------------------------------
+
+parser = argparse.ArgumentParser(description="Prove a netlist equal to its RTL with eqcheck")
+parser.add_argument("--name", required=True, help="label of the proof")
+parser.add_argument("--work", required=True, help="folder of the run")
+parser.add_argument("--top", required=True, help="module of the RTL and the netlist")
+parser.add_argument("--netlist-top", help="module of the netlist, if it differs")
+parser.add_argument("--rtl-list", required=True, help="file list of the RTL")
+parser.add_argument("--netlist", required=True)
+parser.add_argument("--stages", help="stage folder of the synthesis that made the netlist")
+parser.add_argument("--lib", action="append", default=[], help="Liberty file, cells before macros")
+parser.add_argument("--clock", default="i_clk")
+parser.add_argument("--ignore-cell", action="append", default=[],
+                    help="cells without function, such as taps and fillers")
+parser.add_argument("--budget", type=int, default=1800, help="wall budget in seconds")
+parser.add_argument("--threads", type=int, default=2)
+args = parser.parse_args()
+
+# eqcheck refuses a path through a symbolic link and inputs in its working
+# folder, so the run uses the resolved folder and keeps inputs one level down.
+work = os.path.realpath(args.work)
+inputs = os.path.join(work, "in")
+shutil.rmtree(work, ignore_errors=True)
+os.makedirs(inputs)
+root = os.path.realpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+
+def verdict(status, text):
+    line = f"eqcheck {args.name}: {text}"
+    print(line, flush=True)
+    with open(os.path.join(work, "verdict.txt"), "w") as f:
+        f.write(line + "\n")
+    sys.exit(status)
+
+
+for path in [args.netlist, args.rtl_list] + args.lib:
+    if not os.path.isfile(path):
+        verdict(1, f"FAIL, missing input {path}")
+if args.stages and not os.path.isdir(args.stages):
+    verdict(1, f"FAIL, missing stage folder {args.stages}")
+
+# ------------------------------------------------------------------------------
+# Reference
+# ------------------------------------------------------------------------------
+
+ref = os.path.join(inputs, "ref.v")
+ref_cmd = ["gatesyn", "ref", "--top", args.top, "-o", ref,
+           "--findings", os.path.join(inputs, "ref.findings"), "--threads", str(args.threads)]
+for lib in args.lib:
+    ref_cmd += ["--lib", os.path.realpath(lib)]
+ref_cmd += ["-f", os.path.realpath(args.rtl_list)]
+with open(os.path.join(work, "ref.log"), "w") as log:
+    rc = subprocess.run(ref_cmd, cwd=root, stdout=log, stderr=subprocess.STDOUT).returncode
+if rc != 0 or not os.path.isfile(ref):
+    verdict(1, f"FAIL, no reference (exit {rc}), see {work}/ref.log")
+
+# An x in the reference lets any value pass, so each one is listed for review.
+with open(os.path.join(inputs, "ref.findings")) as f:
+    kinds = {}
+    for line in f:
+        kind = line.split(" ", 1)[0]
+        kinds[kind] = kinds.get(kind, 0) + 1
+if "stop" in kinds:
+    verdict(1, f"FAIL, the reference was stopped, see {inputs}/ref.findings")
+
+# ------------------------------------------------------------------------------
+# Job
+# ------------------------------------------------------------------------------
+
+shutil.copyfile(args.netlist, os.path.join(inputs, "net.v"))
+if args.stages:
+    shutil.copytree(args.stages, os.path.join(inputs, "stages"))
+
+
+def quoted(items):
+    return "[" + ", ".join(f"'{item}'" for item in items) + "]"
+
+
+job = [
+    "input_paths:",
+    "  - ['in/ref.v', 'in/ref.v.boxes']",
+    "  - ['in/net.v', 'in/ref.v.boxes']",
+    f"verilog_design1_top: '{args.top}'",
+    f"verilog_design2_top: '{args.netlist_top or args.top}'",
+    f"liberty_files: {quoted(os.path.realpath(lib) for lib in args.lib)}",
+    "mode: replace",
+    "golden_x: free",
+    "coarse_cells: true",
+    f"clock: ['{args.clock}']",
+    f"budget_wall_s: {args.budget}",
+    f"threads: {args.threads}",
+    "report_json: 'report.json'",
+    "log_file: 'eqcheck.log'",
+]
+if args.stages:
+    job.append("hints: ['in/stages']")
+if args.ignore_cell:
+    job.append(f"ignored_cells: {quoted(args.ignore_cell)}")
+with open(os.path.join(work, "job.yaml"), "w") as f:
+    f.write("\n".join(job) + "\n")
+
+# ------------------------------------------------------------------------------
+# Proof
+# ------------------------------------------------------------------------------
+
+# Only exit 0 is a pass. A time-out of the wrapper around the budget counts
+# as no answer.
+start = time.time()
+try:
+    with open(os.path.join(work, "run.log"), "w") as log:
+        rc = subprocess.run(["eqcheck", "--config", "job.yaml"], cwd=work, stdout=log,
+                            stderr=subprocess.STDOUT, timeout=args.budget + 300).returncode
+except subprocess.TimeoutExpired:
+    rc = 124
+elapsed = time.time() - start
+meaning = {0: "equivalent", 1: "not equivalent", 2: "no answer", 3: "netlist refused",
+           4: "job, library or reference refused", 5: "could not run", 124: "time-out"}
+text = meaning.get(rc, "unexpected exit")
+if rc == 0:
+    verdict(0, f"pass, {text} in {elapsed:.0f} s, see {work}/run.log")
+verdict(1, f"FAIL, {text} (exit {rc}) after {elapsed:.0f} s, see {work}/run.log")
