@@ -17,12 +17,13 @@ module dbl_ram_2p #(
   output logic [WIDTH-1:0]  o_rd_data
 );
 
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+
 `ifdef SYNTHESIS
   // ---------------------------------------------------------------------------
   // Macro choice
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned FLOP_MAX_BITS = 4096;
   localparam bit          USE_MACRO     = (DEPTH * WIDTH > FLOP_MAX_BITS);
 
   // One-read one-write ASAP7 macros with their LEF footprints in 0.001 um2
@@ -184,7 +185,8 @@ module dbl_ram_2p #(
       assign read_word = words[i_rd_addr];
     end
 
-    // A read of the address written in the same cycle returns old data
+    // A read of the address written in the same cycle returns old data,
+    // which only arrays kept in flops may rely on
     always_ff @(posedge i_clk) begin
       if (i_wr_en) begin
         mem_r[i_wr_addr] <= i_wr_data;
@@ -210,6 +212,15 @@ module dbl_ram_2p #(
     a_rd_addr_range :
     assert property (@(posedge i_clk) i_rd_en |-> (i_rd_addr < ADDR_W'(DEPTH)))
     else $error("dbl_ram_2p: read address out of range");
+  end
+
+  // The macro views leave the word undefined when one edge reads and writes
+  // the same address, so arrays that synthesis maps to macros must never do
+  // it, although the flops of simulation return the old word.
+  if (DEPTH * WIDTH > FLOP_MAX_BITS) begin : g_collision_check
+    a_no_collision :
+    assert property (@(posedge i_clk) (i_wr_en && i_rd_en) |-> (i_wr_addr != i_rd_addr))
+    else $error("dbl_ram_2p: read and write of one address in one cycle");
   end
 `endif
 
