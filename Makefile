@@ -255,6 +255,78 @@ pnr: synth-layout
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/syn-layout/$(TOP).v
 
 # ------------------------------------------------------------------------------
+# Equivalence and gate-level simulation
+# ------------------------------------------------------------------------------
+
+# Outside CI. The 128 KB build is synthesized once more by the same script,
+# with the stage files that guide the equivalence check, and its clock is not
+# judged here. Each routed unit netlist is proved against the unit's RTL.
+SIGNOFF       := $(BUILD)/signoff
+SIGNOFF_SYN   := $(SIGNOFF)/syn
+EQ_UNITS      ?= dbl_ingress dbl_idx dbl_tag dbl_repl dbl_mshr dbl_data dbl_csr
+EQ_PNR_DIR    ?= $(BUILD)/pnr
+EQ_BUDGET     ?= 3600
+EQ_ARGS        = $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) --rtl-list $(LAYOUT_LIST) \
+                 --budget $(EQ_BUDGET) --threads $(THREADS)
+GLS_TEST      ?= backpressure
+GLS_SEED      ?= 3
+GLS_TIMEOUT   ?= 3600
+CELL_MODELS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS     := $(sort $(wildcard $(CELL_MODELS)/asap7sc7p5t_*_RVT_TT_*.v)) $(CELL_MODELS)/empty.v
+
+.PHONY: eqcheck eqcheck-slice eqcheck-units gls
+
+$(SIGNOFF_SYN)/$(TOP).v: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@test -d $(ASAP7_LIB) || { echo "signoff synthesis: FAIL, no ASAP7 libraries in $(ASAP7_LIB)"; exit 1; }
+	@echo "signoff synthesis: 128 KB build, see $(@D)/synth.log"
+	@SYN_TOP=$(TOP) SYN_FLIST=$(LAYOUT_LIST) SYN_SDC=syn/dbl_top.sdc SYN_OUT=$(@D) \
+	  SYN_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(SYNTH_DONT_USE)" \
+	  SYN_UNITS="$(UNIT_INSTANCES)" SYN_THREADS=$(THREADS) PRE_PLACEMENT=1 \
+	  SYN_STAGES=$(CURDIR)/$(@D)/stages \
+	  $(SYNTH_CMD) > $(@D)/synth.log 2>&1 || \
+	  { tail -20 $(@D)/synth.log; echo "signoff synthesis: FAIL, see $(@D)/synth.log"; exit 1; }
+	@test -s $@ || { echo "signoff synthesis: FAIL, no netlist"; exit 1; }
+
+eqcheck:
+	@status=0; \
+	$(MAKE) --no-print-directory eqcheck-slice || status=1; \
+	$(MAKE) --no-print-directory eqcheck-units || status=1; \
+	exit $$status
+
+eqcheck-slice: $(SIGNOFF_SYN)/$(TOP).v
+	@$(EQ_RUN) --name slice --work $(SIGNOFF)/eq/slice --top $(TOP) --netlist $< \
+	  --stages $(SIGNOFF_SYN)/stages $(EQ_ARGS)
+
+# A unit without a routed netlist fails, so layout must have run first.
+eqcheck-units:
+	@status=0; \
+	for unit in $(EQ_UNITS); do \
+	  $(EQ_RUN) --name $$unit.routed --work $(SIGNOFF)/eq/$$unit.routed --top $$unit \
+	    --netlist $(EQ_PNR_DIR)/$$unit/signoff/$$unit.routed.v $(EQ_ARGS) || status=1; \
+	done; \
+	exit $$status
+
+# The synthesized netlist from unknown values with the cell and macro models.
+# A pass needs exit 0, the test's pass line and known control outputs from
+# the release of reset on.
+gls: $(SIGNOFF_SYN)/$(TOP).v
+	@mkdir -p $(SIGNOFF)/gls
+	@log=$(SIGNOFF)/gls/$(GLS_TEST).log; start=$$(date +%s); \
+	echo "gls $(GLS_TEST): running, see $$log"; \
+	timeout $(GLS_TIMEOUT) $(call GLS_CMD,$<,$(GLS_SEED),+TEST=$(GLS_TEST) +SEED=$(GLS_SEED)) \
+	  > $$log 2>&1; rc=$$?; elapsed=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 124 ]; then echo "gls $(GLS_TEST): FAIL, over $(GLS_TIMEOUT) s"; exit 1; \
+	elif [ $$rc -ne 0 ]; then echo "gls $(GLS_TEST): FAIL (exit $$rc), see $$log"; exit 1; \
+	elif grep -qE '^(ERROR|FATAL)|%(Error|Fatal)|: error: ' $$log; then \
+	  echo "gls $(GLS_TEST): FAIL, error lines in $$log"; exit 1; \
+	elif ! grep -q 'TEST PASSED' $$log; then echo "gls $(GLS_TEST): FAIL, no pass line"; exit 1; \
+	elif ! grep -q '^GLS released 1, unknown control cycles 0$$' $$log; then \
+	  echo "gls $(GLS_TEST): FAIL, unknown control outputs after reset"; exit 1; \
+	fi; \
+	echo "gls $(GLS_TEST): pass in $$elapsed s, $$(grep -m1 'TEST PASSED' $$log)"
+
+# ------------------------------------------------------------------------------
 # Conflict rate at full size
 # ------------------------------------------------------------------------------
 
