@@ -21,6 +21,7 @@ CONFIGS = {
     "full":   "rtl/dbl_full.f",
     "layout": "rtl/dbl_layout.f",
     "formal": "rtl/dbl_formal.f",
+    "layout_macro": "dv/macros/dbl_layout_macro.f",
 }
 
 # -----------------------------------------------------------------------------
