@@ -20,7 +20,8 @@ parser.add_argument("--name", required=True, help="label of the proof")
 parser.add_argument("--work", required=True, help="folder of the run")
 parser.add_argument("--top", required=True, help="module of the RTL and the netlist")
 parser.add_argument("--netlist-top", help="module of the netlist, if it differs")
-parser.add_argument("--rtl-list", required=True, help="file list of the RTL")
+parser.add_argument("--rtl-list", help="file list of the RTL")
+parser.add_argument("--golden-netlist", help="a netlist to prove against, in place of the RTL")
 parser.add_argument("--netlist", required=True)
 parser.add_argument("--stages", help="stage folder of the synthesis that made the netlist")
 parser.add_argument("--lib", action="append", default=[], help="Liberty file, cells before macros")
@@ -48,7 +49,10 @@ def verdict(status, text):
     sys.exit(status)
 
 
-for path in [args.netlist, args.rtl_list] + args.lib:
+if not args.rtl_list and not args.golden_netlist:
+    verdict(1, "FAIL, neither an RTL list nor a golden netlist")
+golden_path = args.golden_netlist or args.rtl_list
+for path in [args.netlist, golden_path] + args.lib:
     if not os.path.isfile(path):
         verdict(1, f"FAIL, missing input {path}")
 if args.stages and not os.path.isdir(args.stages):
@@ -58,30 +62,38 @@ if args.stages and not os.path.isdir(args.stages):
 # Reference
 # ------------------------------------------------------------------------------
 
-ref = os.path.join(inputs, "ref.v")
-ref_cmd = ["gatesyn", "ref", "--top", args.top, "-o", ref,
-           "--findings", os.path.join(inputs, "ref.findings"), "--threads", str(args.threads)]
-for lib in args.lib:
-    ref_cmd += ["--lib", os.path.realpath(lib)]
-ref_cmd += ["-f", os.path.realpath(args.rtl_list)]
-with open(os.path.join(work, "ref.log"), "w") as log:
-    rc = subprocess.run(ref_cmd, cwd=root, stdout=log, stderr=subprocess.STDOUT).returncode
-if rc != 0 or not os.path.isfile(ref):
-    verdict(1, f"FAIL, no reference (exit {rc}), see {work}/ref.log")
 
-# An x in the reference lets any value pass, so each one is listed for review.
-with open(os.path.join(inputs, "ref.findings")) as f:
-    kinds = {}
-    for line in f:
-        kind = line.split(" ", 1)[0]
-        kinds[kind] = kinds.get(kind, 0) + 1
-if "stop" in kinds:
-    verdict(1, f"FAIL, the reference was stopped, see {inputs}/ref.findings")
+def write_reference():
+    ref = os.path.join(inputs, "ref.v")
+    ref_cmd = ["gatesyn", "ref", "--top", args.top, "-o", ref,
+               "--findings", os.path.join(inputs, "ref.findings"), "--threads", str(args.threads)]
+    for lib in args.lib:
+        ref_cmd += ["--lib", os.path.realpath(lib)]
+    ref_cmd += ["-f", os.path.realpath(args.rtl_list)]
+    with open(os.path.join(work, "ref.log"), "w") as log:
+        rc = subprocess.run(ref_cmd, cwd=root, stdout=log, stderr=subprocess.STDOUT).returncode
+    if rc != 0 or not os.path.isfile(ref):
+        verdict(1, f"FAIL, no reference (exit {rc}), see {work}/ref.log")
+
+    with open(os.path.join(inputs, "ref.findings")) as f:
+        kinds = {line.split(" ", 1)[0] for line in f}
+    if "stop" in kinds:
+        verdict(1, f"FAIL, the reference was stopped, see {inputs}/ref.findings")
+
 
 # ------------------------------------------------------------------------------
 # Job
 # ------------------------------------------------------------------------------
 
+# A netlist as golden is read through the cell libraries, as the candidate is.
+if args.golden_netlist:
+    shutil.copyfile(args.golden_netlist, os.path.join(inputs, "golden.v"))
+    golden = ["in/golden.v"]
+    candidate = ["in/net.v"]
+else:
+    write_reference()
+    golden = ["in/ref.v", "in/ref.v.boxes"]
+    candidate = ["in/net.v", "in/ref.v.boxes"]
 shutil.copyfile(args.netlist, os.path.join(inputs, "net.v"))
 if args.stages:
     shutil.copytree(args.stages, os.path.join(inputs, "stages"))
@@ -93,20 +105,21 @@ def quoted(items):
 
 job = [
     "input_paths:",
-    "  - ['in/ref.v', 'in/ref.v.boxes']",
-    "  - ['in/net.v', 'in/ref.v.boxes']",
+    f"  - {quoted(golden)}",
+    f"  - {quoted(candidate)}",
     f"verilog_design1_top: '{args.top}'",
     f"verilog_design2_top: '{args.netlist_top or args.top}'",
     f"liberty_files: {quoted(os.path.realpath(lib) for lib in args.lib)}",
     "mode: replace",
     "golden_x: free",
-    "coarse_cells: true",
     f"clock: ['{args.clock}']",
     f"budget_wall_s: {args.budget}",
     f"threads: {args.threads}",
     "report_json: 'report.json'",
     "log_file: 'eqcheck.log'",
 ]
+if not args.golden_netlist:
+    job.append("coarse_cells: true")
 if args.stages:
     job.append("hints: ['in/stages']")
 if args.ignore_cell:

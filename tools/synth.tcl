@@ -5,11 +5,17 @@
 
 # Inputs come from the environment, set by the Makefile:
 #   SYN_TOP, SYN_FLIST, SYN_SDC, SYN_OUT, SYN_LIBS (macros last), SYN_DONT_USE,
-#   SYN_UNITS (instance names), SYN_THREADS, and SYN_STAGES (optional folder
-#   of stage files for the equivalence check)
+#   SYN_UNITS (instance names, empty when a unit is the top), SYN_THREADS
 
 proc env_value {name} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
+    error "synth.tcl: $name is not set"
+  }
+  return $::env($name)
+}
+
+proc env_list {name} {
+  if {![info exists ::env($name)]} {
     error "synth.tcl: $name is not set"
   }
   return $::env($name)
@@ -77,7 +83,7 @@ set_max_fanout 12 [current_design]
 # Build
 # ------------------------------------------------------------------------------
 
-# Stage files for the equivalence check, when a folder is given
+# Stage files for the equivalence check, when SYN_STAGES names a folder
 if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
   file mkdir $::env(SYN_STAGES)
   synthesize -stages $::env(SYN_STAGES)
@@ -146,7 +152,7 @@ puts "total negative   [total_negative_slack -max]"
 puts ""
 puts [format "%-10s  %8s  %10s  %s" unit cells slack "worst end"]
 set unit_total 0
-foreach unit [env_value SYN_UNITS] {
+foreach unit [env_list SYN_UNITS] {
   set cells [unit_cells $unit]
   incr unit_total [llength $cells]
   lassign [unit_worst $cells] worst worst_pin
@@ -155,7 +161,7 @@ foreach unit [env_value SYN_UNITS] {
 puts [format "%-10s  %8d" top [expr {[llength $all_cells] - $unit_total}]]
 
 section units
-foreach unit [env_value SYN_UNITS] {
+foreach unit [env_list SYN_UNITS] {
   set cells [unit_cells $unit]
   set registers 0
   set buffers   0
@@ -199,7 +205,7 @@ report_tns -max
 report_checks -path_count 20 -format end
 report_checks
 
-foreach unit [env_value SYN_UNITS] {
+foreach unit [env_list SYN_UNITS] {
   section timing_$unit
   set ends [unit_cells $unit]
   if {[llength $ends] == 0} {
