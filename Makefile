@@ -298,13 +298,38 @@ eqcheck-slice: $(SIGNOFF_SYN)/$(TOP).v
 	@$(EQ_RUN) --name slice --work $(SIGNOFF)/eq/slice --top $(TOP) --netlist $< \
 	  --stages $(SIGNOFF_SYN)/stages $(EQ_ARGS)
 
-# A unit without a routed netlist fails, so layout must have run first.
+# Each unit is proved in two steps: its RTL against a synthesis of the unit
+# with stage files, and that netlist against the routed one. The synthesis
+# repeats the one that layout started from, which must be byte for byte the
+# netlist kept beside the routed one. A unit without these netlists fails, so
+# layout must have run first.
 eqcheck-units:
 	@status=0; \
 	for unit in $(EQ_UNITS); do \
-	  $(EQ_RUN) --name $$unit.routed --work $(SIGNOFF)/eq/$$unit.routed --top $$unit \
-	    --netlist $(EQ_PNR_DIR)/$$unit/signoff/$$unit.routed.v $(EQ_ARGS) || status=1; \
+	  $(MAKE) --no-print-directory eqcheck-unit-$$unit || status=1; \
 	done; \
+	exit $$status
+
+eqcheck-unit-%: FORCE
+	@dir=$(SIGNOFF)/units/$*; layout=$(EQ_PNR_DIR)/$*/signoff; \
+	for file in $$layout/$*.synth.v $$layout/$*.routed.v; do \
+	  test -s $$file || { echo "eqcheck $*: FAIL, no $$file"; exit 1; }; \
+	done; \
+	rm -rf $$dir && mkdir -p $$dir; \
+	echo "eqcheck $*: synthesis, see $$dir/synth.log"; \
+	SYN_TOP=$* SYN_FLIST=$(LAYOUT_LIST) SYN_SDC=syn/dbl_top.sdc SYN_OUT=$$dir \
+	  SYN_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(SYNTH_DONT_USE)" \
+	  SYN_UNITS="" SYN_THREADS=$(THREADS) PRE_PLACEMENT=1 \
+	  SYN_STAGES=$(CURDIR)/$$dir/stages \
+	  $(SYNTH_CMD) > $$dir/synth.log 2>&1 || \
+	  { echo "eqcheck $*: FAIL, synthesis stopped, see $$dir/synth.log"; exit 1; }; \
+	cmp -s $$dir/$*.v $$layout/$*.synth.v || \
+	  { echo "eqcheck $*: FAIL, layout started from another netlist than $$dir/$*.v"; exit 1; }; \
+	status=0; \
+	$(EQ_RUN) --name $*.synth --work $(SIGNOFF)/eq/$*.synth --top $* --netlist $$dir/$*.v \
+	  --stages $$dir/stages $(EQ_ARGS) || status=1; \
+	$(EQ_RUN) --name $*.routed --work $(SIGNOFF)/eq/$*.routed --top $* \
+	  --golden-netlist $$dir/$*.v --netlist $$layout/$*.routed.v $(EQ_ARGS) || status=1; \
 	exit $$status
 
 # The synthesized netlist from unknown values with the cell and macro models.
