@@ -319,3 +319,196 @@ contributors and what makes them large.
      - 21,034
      - 
      - Glue of ``dbl_top`` and logic merged across unit borders.
+
+8. Equivalence and Gate-Level Simulation
+========================================
+
+The 128 KB build was proved equal to its RTL after synthesis, and each
+routed unit was proved equal to the RTL of that unit. The synthesized
+netlist also ran one top-level test from unknown register values with the
+ASAP7 cell models. These runs are outside CI, and ``tools/README.rst`` gives
+the tool behind each step.
+
+8.1 Macro Models
+----------------
+
+The PDK has no simulation views of its RAM macros, so ``dv/macros`` holds
+models written from the pins and read arcs of their Liberty views. A write
+takes effect at the rising clock edge. Read data leaves the macro 218 ps
+after the rising edge of a read, as the views give it, and is unknown after
+any cycle that is not a read, because the views state no hold of the output.
+A read of the address that the same edge writes (fakeregfile) returns an
+unknown word, and an unknown enable or address loses every word that the
+write could reach. The write mask of the fakeregfile macros is modelled,
+although the wrapper holds it high.
+
+The table below gives the macros that the three builds use and where.
+
+===================  ===========  ===========  ===============================
+Macro                Words        Bits         Arrays (build)
+===================  ===========  ===========  ===============================
+fakeram7_256x256     256          256          Data banks (full, 128 KB)
+fakeram7_2048x39     2,048        39           Tag ways (full)
+fakeram7_128x64      128          64           Tag ways (128 KB)
+fakeregfile_128x64   128          64           Metadata banks, domain counts,
+                                               response buffer (all)
+fakeregfile_64x64    64           64           Request pool (full, 128 KB),
+                                               response buffer (formal)
+fakeregfile_32x46    32           46           Hold and write-back buffers
+                                               (full, 128 KB)
+===================  ===========  ===========  ===============================
+
+A file list that defines ``SYNTHESIS`` puts the RAM wrappers on their macro
+path in simulation. The wrapper tests use it, as does the top-level build
+``layout_macro`` (``dv/macros/dbl_layout_macro.f``). The define also leaves
+out the assertions of the RTL in that build, and the layout build keeps them.
+
+8.2 Wrapper Tests
+-----------------
+
+The testbenches ``dv/unit/ram_sp`` and ``dv/unit/ram_2p`` run every size of
+wrapper that the three builds instantiate, on the macro path. Each size
+writes every word, runs 4,000 cycles of random traffic that favours the two
+ends and recently written words, and then reads every word. The reference
+checks each read word in every cycle until the next read, so the read hold
+of the wrapper is checked as well. The table below gives the sizes and the
+storage that synthesis builds for each.
+
+=========  ===========  =========  ===================================  =========================
+Wrapper    Size         Bits       Storage                              Build
+=========  ===========  =========  ===================================  =========================
+Single     8,192 x 256  2,097,152  32 x 1 fakeram7_256x256              full
+Single     2,048 x 66   135,168    1 x 2 fakeram7_2048x39               full
+Single     512 x 256    131,072    2 x 1 fakeram7_256x256               128 KB
+Single     128 x 62     7,936      1 x 1 fakeram7_128x64                128 KB
+Single     4 x 256      1,024      flops                                formal
+Single     4 x 55       220        flops                                formal
+1R1W       2,048 x 72   147,456    16 x 2 fakeregfile_128x64            full
+1R1W       96 x 529     50,784     1 x 9 fakeregfile_128x64             full, 128 KB
+1R1W       40 x 526     21,040     1 x 9 fakeregfile_64x64              formal
+1R1W       64 x 288     18,432     1 x 5 fakeregfile_64x64              full, 128 KB
+1R1W       32 x 288     9,216      1 x 7 fakeregfile_32x46              full, 128 KB
+1R1W       32 x 257     8,224      1 x 6 fakeregfile_32x46              full, 128 KB
+1R1W       256 x 32     8,192      2 x 1 fakeregfile_128x64             all
+1R1W       128 x 56     7,168      1 x 1 fakeregfile_128x64             128 KB
+1R1W       8 x 288      2,304      flops                                formal
+1R1W       4 x 288      1,152      flops                                formal
+1R1W       4 x 257      1,028      flops                                formal
+1R1W       1 x 28       28         flops                                formal
+=========  ===========  =========  ===================================  =========================
+
+Both testbenches pass in both simulators (``make test``, seed 1). In the
+second simulator the single-port testbench checked 34,891 read words and the
+other 50,729. The tests failed on a wrapper changed to pass the macro output
+without its read hold, and on a macro model changed to invert its read data.
+
+The views leave the word undefined when one edge reads and writes the same
+address of a fakeregfile macro, while the flop array returns the old word.
+The one-read one-write wrapper therefore promised a behaviour on the macro
+path that the macros do not give. No array of the slice was seen to rely on
+it, and the wrapper now asserts that an array of more than 4,096 bits is
+never read and written at one address in one cycle (``a_no_collision``).
+Eight top-level tests of all three builds passed with the assertion on
+(``random_concurrent``, ``random_all_features``, ``backpressure`` and
+``evict_dirty`` at 128 KB, three of these at formal size and
+``random_concurrent`` at full size). Flop arrays keep the old-word read, and
+the testbench checks it there.
+
+The top-level test ``random_all_features`` (seed 5) runs in ``make test`` on
+the ``layout_macro`` build. ``backpressure`` (seed 4) also passed there. The
+same test and seed gave the same figures on the macro path as on the flop
+arrays, which shows that the macro path changes no cycle of the slice.
+
+8.3 Equivalence
+---------------
+
+A proof passes only when the equivalence checker exits with 0. Registers are
+compared free (not one to one), from any power-up state of the netlist that
+the RTL can also take, and every macro is a black box compared at its pins.
+
+The slice proof takes the netlist of a second synthesis run of the 128 KB
+build with the same script and settings, which also writes the inner stages
+of synthesis as hints for the proof. That netlist was byte for byte the one
+of ``make synth-layout``. Each routed unit is proved in two steps. The unit
+is synthesized again as the top, as its layout run did, with the stages, and
+the netlist must be byte for byte the one that layout started from. The RTL
+is proved against that netlist with the stages as hints, and that netlist
+against the routed one. A direct proof of the routed ``dbl_ingress`` against
+its RTL without hints was still open after 30 minutes and was stopped.
+
+The table below gives the proofs that were run, at two threads on a shared
+machine, and their wall time. Units without a time had no routed netlist or
+had not finished when this section was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 12 24
+
+   * - Proof
+     - Netlist
+     - Exit
+     - Wall time
+   * - 128 KB slice
+     - Synthesized, 241,236 cells, 78 macros
+     - 0
+     - 303 s
+   * - ``dbl_idx``
+     - Unit synthesis, then routed
+     - 0, 0
+     - 8 s, 3 s
+   * - ``dbl_tag``
+     - Unit synthesis, then routed
+     - 0, 0
+     - 28 s, 5 s
+   * - ``dbl_ingress``
+     - Unit synthesis, then routed
+     - 0, 0
+     - 674 s, 11 s
+   * - ``dbl_mshr``
+     - Unit synthesis, then routed
+     - not finished
+     - 
+   * - ``dbl_csr``
+     - Unit synthesis, then routed
+     - not run
+     - 
+   * - ``dbl_repl``, ``dbl_data``
+     - no routed netlist
+     - not run
+     - 
+
+``make eqcheck`` runs both the slice proof (``make eqcheck-slice``) and the
+unit proofs (``make eqcheck-units``), and fails when any of them fails or
+cannot run.
+
+8.4 Gate-Level Test
+-------------------
+
+``make gls`` runs ``backpressure`` (seed 3) on the synthesized 128 KB netlist
+with the ASAP7 cell models, timing checks off, and the macro models of
+section 8.1. It is the test of the list that mixes reads, writes, misses and
+evictions with a memory latency of 60 cycles, jitter and reordered
+responses, AXI4 handshakes held off in 70% of cycles and the response port
+ready in 30%. Every register starts unknown, and
+the testbench fails the run on an unknown value of any control output from
+the first edge with reset released. The control outputs are ``o_req_ready``,
+``o_rsp_valid``, ``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_bready``,
+``o_axi_arvalid``, ``o_axi_rready``, ``o_apb_pready``, ``o_apb_pslverr`` and
+``o_irq``.
+
+The table below gives the result.
+
+=================================  ========================================
+Figure                             Result
+=================================  ========================================
+Exit status                        0, test passed
+Cycles                             10,407
+Responses checked                  1,834
+Cycles with an unknown control     1 in reset, 0 after its release
+Wall time                          21 s (after synthesis)
+=================================  ========================================
+
+The netlist has no internal names of the RTL, so the testbench of the netlist
+(``dv/gls/dbl_gls_tb.sv``) leaves out the tracker and statistics monitors of
+the RTL testbench. The checks of the responses, the memory and the final
+flush are the same.
