@@ -415,9 +415,11 @@ Eight top-level tests of all three builds passed with the assertion on
 the testbench checks it there.
 
 The top-level test ``random_all_features`` (seed 5) runs in ``make test`` on
-the ``layout_macro`` build. ``backpressure`` (seed 4) also passed there. The
-same test and seed gave the same figures on the macro path as on the flop
-arrays, which shows that the macro path changes no cycle of the slice.
+the ``layout_macro`` build, and ``backpressure`` (seed 4) also passed there.
+With seeds 5 and 7 the test gave the same figures on the macro path as on the
+flop arrays, as expected of a wrapper that keeps the flop timing. Seed 7
+fails in both builds because its first phase makes no relocation attempt,
+which is a matter of the stimulus, and it is in no test list.
 
 8.3 Equivalence
 ---------------
