@@ -438,9 +438,10 @@ is proved against that netlist with the stages as hints, and that netlist
 against the routed one. A direct proof of the routed ``dbl_ingress`` against
 its RTL without hints was still open after 30 minutes and was stopped.
 
-The table below gives the proofs that were run, at two threads on a shared
-machine, and their wall time. Units without a time had no routed netlist or
-had not finished when this section was written.
+The table below gives the proofs that were run by ``make eqcheck-units``
+and the slice runner, at two threads on a heavily shared machine, with their
+wall time. ``dbl_repl`` and ``dbl_data`` had no routed netlist, because their
+layouts had not passed, so their proofs failed for want of input.
 
 .. list-table::
    :header-rows: 1
@@ -465,19 +466,24 @@ had not finished when this section was written.
    * - ``dbl_ingress``
      - Unit synthesis, then routed
      - 0, 0
-     - 674 s, 11 s
+     - 49 s, 22 s
    * - ``dbl_mshr``
      - Unit synthesis, then routed
-     - not finished
-     - 
+     - 0, 0
+     - 2,954 s, 28 s
    * - ``dbl_csr``
      - Unit synthesis, then routed
-     - not run
-     - 
+     - 0, 0
+     - 22 s, 8 s
    * - ``dbl_repl``, ``dbl_data``
      - no routed netlist
      - not run
      - 
+
+The proof of ``dbl_mshr`` against its RTL used 82% of its 3,600 s budget
+while the machine carried several times its core count in load, and an
+earlier proof of ``dbl_ingress`` took 674 s under the same load, so the
+times vary widely.
 
 ``make eqcheck`` runs both the slice proof (``make eqcheck-slice``) and the
 unit proofs (``make eqcheck-units``), and fails when any of them fails or
