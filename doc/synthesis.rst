@@ -454,7 +454,7 @@ layouts had not passed, so their proofs failed for want of input.
    * - 128 KB slice
      - Synthesized, 241,236 cells, 78 macros
      - 0
-     - 303 s
+     - 320 s
    * - ``dbl_idx``
      - Unit synthesis, then routed
      - 0, 0
