@@ -4,12 +4,12 @@
 // =============================================================================
 
 module fakeram7_128x64 (
-  input  logic             clk,
-  output logic [63:0]  rd_out,
-  input  logic             we_in,
-  input  logic             ce_in,
-  input  logic [6:0]   addr_in,
-  input  logic [63:0]  wd_in
+  input  logic        clk,
+  output logic [63:0] rd_out,
+  input  logic        we_in,
+  input  logic        ce_in,
+  input  logic [6:0]  addr_in,
+  input  logic [63:0] wd_in
 );
 
   dbl_macro_sp_model #(

@@ -4,12 +4,12 @@
 // =============================================================================
 
 module fakeram7_256x32 (
-  input  logic             clk,
-  output logic [31:0]  rd_out,
-  input  logic             we_in,
-  input  logic             ce_in,
-  input  logic [7:0]   addr_in,
-  input  logic [31:0]  wd_in
+  input  logic        clk,
+  output logic [31:0] rd_out,
+  input  logic        we_in,
+  input  logic        ce_in,
+  input  logic [7:0]  addr_in,
+  input  logic [31:0] wd_in
 );
 
   dbl_macro_sp_model #(

@@ -4,15 +4,15 @@
 // =============================================================================
 
 module fakeregfile_128x64 (
-  input  logic             rclk,
-  input  logic             wclk,
-  output logic [63:0]  rdata_out,
-  input  logic             wen_in,
-  input  logic             ren_in,
-  input  logic [6:0]   raddr_in,
-  input  logic [6:0]   waddr_in,
-  input  logic [63:0]  wdata_in,
-  input  logic [63:0]  wmask_in
+  input  logic        rclk,
+  input  logic        wclk,
+  output logic [63:0] rdata_out,
+  input  logic        wen_in,
+  input  logic        ren_in,
+  input  logic [6:0]  raddr_in,
+  input  logic [6:0]  waddr_in,
+  input  logic [63:0] wdata_in,
+  input  logic [63:0] wmask_in
 );
 
   dbl_macro_2p_model #(
