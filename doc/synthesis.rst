@@ -438,9 +438,9 @@ is proved against that netlist with the stages as hints, and that netlist
 against the routed one. A direct proof of the routed ``dbl_ingress`` against
 its RTL without hints was still open after 30 minutes and was stopped.
 
-The table below gives the proofs that were run by ``make eqcheck-units``
-and the slice runner, at two threads on a heavily shared machine, with their
-wall time. ``dbl_repl`` and ``dbl_data`` had no routed netlist, because their
+The table below gives the proofs that were run by ``make eqcheck-slice`` and
+``make eqcheck-units``, at two threads on a heavily shared machine, with
+their wall time. ``dbl_repl`` and ``dbl_data`` had no routed netlist, because their
 layouts had not passed, so their proofs failed for want of input.
 
 .. list-table::
@@ -454,7 +454,7 @@ layouts had not passed, so their proofs failed for want of input.
    * - 128 KB slice
      - Synthesized, 241,236 cells, 78 macros
      - 0
-     - 320 s
+     - 122 s (4 min with the synthesis)
    * - ``dbl_idx``
      - Unit synthesis, then routed
      - 0, 0
@@ -482,8 +482,8 @@ layouts had not passed, so their proofs failed for want of input.
 
 The proof of ``dbl_mshr`` against its RTL used 82% of its 3,600 s budget
 while the machine carried several times its core count in load, and an
-earlier proof of ``dbl_ingress`` took 674 s under the same load, so the
-times vary widely.
+earlier proof of ``dbl_ingress`` took 674 s and one of the slice 320 s under
+the same load, so the times vary widely.
 
 ``make eqcheck`` runs both the slice proof (``make eqcheck-slice``) and the
 unit proofs (``make eqcheck-units``), and fails when any of them fails or
