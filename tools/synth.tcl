@@ -83,7 +83,13 @@ set_max_fanout 12 [current_design]
 # Build
 # ------------------------------------------------------------------------------
 
-synthesize
+# Stage files for the equivalence check, when SYN_STAGES names a folder
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  file mkdir $::env(SYN_STAGES)
+  synthesize -stages $::env(SYN_STAGES)
+} else {
+  synthesize
+}
 write_netlist -flat -paths $out_dir/$top.v
 
 # ------------------------------------------------------------------------------
