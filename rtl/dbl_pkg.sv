@@ -281,6 +281,12 @@ package dbl_pkg;
     tag_t  wdata;
   } maint_op_t;
 
+  // Two operations for each of two installs, and the pending entries retired
+  localparam int unsigned MAINT_OPS      = 4;
+  localparam int unsigned MAINT_INSTALLS = 2;
+
+  typedef logic [$clog2(MAINT_INSTALLS + 1)-1:0] retire_t;
+
   // ---------------------------------------------------------------------------
   // Commands to the data store
   // ---------------------------------------------------------------------------

@@ -65,10 +65,10 @@ module dbl_repl
   output logic                             o_move_done,
 
   // Tag maintenance
-  output maint_op_t [1:0]                  o_maint,
+  output maint_op_t [MAINT_OPS-1:0]        o_maint,
   input  logic                             i_maint_ready,
   input  tag_t                             i_maint_rdata,
-  output logic                             o_maint_retire,
+  output retire_t                          o_maint_retire,
 
   // Victims resolved, in command order
   output logic                             o_resolved_valid,

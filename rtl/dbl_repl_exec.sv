@@ -33,10 +33,10 @@ module dbl_repl_exec
   output meta_word_t                       o_meta_write_word,
 
   // Tag maintenance
-  output maint_op_t [1:0]                  o_maint,
+  output maint_op_t [MAINT_OPS-1:0]        o_maint,
   input  logic                             i_maint_ready,
   input  tag_t                             i_maint_rdata,
-  output logic                             o_maint_retire,
+  output retire_t                          o_maint_retire,
 
   // Write-back buffer allocation
   output logic                             o_wbb_alloc_valid,
@@ -136,6 +136,18 @@ module dbl_repl_exec
   logic                         maint_free;
   logic                         maint_load;
   tag_t                         new_tag;
+
+  logic                         pair_kind;
+  logic                         pair_victim;
+  logic                         pair_fits;
+  logic                         pair_now;
+  tag_t                         pair_tag;
+  maint_op_t [             1:0] pair_ops;
+  maint_op_t [             1:0] pair_r;
+  maint_op_t [             1:0] pair_nxt;
+  logic                         pair_retire_r;
+  logic                         pair_retire_nxt;
+  jobs_t                        enter_jobs;
 
   logic                         dcmd_push;
   dcmd_t                        dcmd_push_data;
@@ -252,7 +264,7 @@ module dbl_repl_exec
   end
 
   // Tag maintenance
-  assign maint_busy  = maint_r[0].valid || maint_r[1].valid;
+  assign maint_busy  = maint_r[0].valid || maint_r[1].valid || pair_r[0].valid || pair_r[1].valid;
   assign maint_free  = !maint_busy || i_maint_ready;
   assign exec_retire = (exec_cmd_r.kind == RC_INSTALL) || (exec_cmd_r.kind == RC_INVALIDATE);
 
@@ -312,6 +324,82 @@ module dbl_repl_exec
         maint_retire_nxt = maint_load && exec_retire && !exec_jobs_left.tag_victim
                          && !exec_jobs_left.tag_new;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Paired install
+  // ---------------------------------------------------------------------------
+
+  // The command leaving the read stage in the cycle this stage loads its last
+  // tag writes joins that maintenance cycle when its victim is clean and all
+  // four RAMs differ. It writes its metadata in its first cycle here, at the
+  // same edge as its tags, so a valid tag never points at stale metadata.
+  assign pair_kind   = ((i_cmd.kind == RC_INSTALL) || (i_cmd.kind == RC_INVALIDATE)) && !i_walk &&
+                       !i_move && !(i_meta.valid && i_meta.dirty);
+  assign pair_victim = (i_cmd.kind == RC_INSTALL) && i_meta.valid;
+
+  always_comb begin
+    pair_tag = '0;
+    if (i_cmd.kind == RC_INSTALL) begin
+      pair_tag.valid = 1'b1;
+      pair_tag.dom   = i_cmd.dom;
+      pair_tag.addr  = i_cmd.addr;
+      pair_tag.fptr  = i_cmd.fptr;
+    end
+
+    pair_ops = '0;
+    pair_ops[0].valid = 1'b1;
+    pair_ops[0].write = 1'b1;
+    if (pair_victim) begin
+      pair_ops[0].loc   = i_meta.rptr;
+      pair_ops[1].valid = 1'b1;
+      pair_ops[1].write = 1'b1;
+      pair_ops[1].loc   = i_cmd.rptr;
+      pair_ops[1].wdata = pair_tag;
+    end else begin
+      pair_ops[0].loc   = i_cmd.rptr;
+      pair_ops[0].wdata = pair_tag;
+    end
+  end
+
+  // Every valid pair of the four operations names two RAMs
+  always_comb begin
+    maint_op_t [MAINT_OPS-1:0] all_ops;
+    all_ops   = {pair_ops, maint_nxt};
+    pair_fits = 1'b1;
+    for (int m = 0; m < MAINT_OPS; m++) begin
+      for (int n = m + 1; n < MAINT_OPS; n++) begin
+        if (all_ops[m].valid && all_ops[n].valid &&
+            ({all_ops[m].loc.skew, all_ops[m].loc.way} == {all_ops[n].loc.skew, all_ops[n].loc.way}))
+        begin
+          pair_fits = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign pair_now = i_load && exec_valid_r && maint_load && maint_retire_nxt && pair_kind && pair_fits;
+
+  always_comb begin
+    pair_nxt        = pair_r;
+    pair_retire_nxt = pair_retire_r;
+    if (maint_free) begin
+      pair_nxt        = '0;
+      pair_retire_nxt = 1'b0;
+    end
+    if (pair_now) begin
+      pair_nxt        = pair_ops;
+      pair_retire_nxt = 1'b1;
+    end
+  end
+
+  // A paired command enters with its tag writes done and its entry retired
+  always_comb begin
+    enter_jobs = load_jobs;
+    if (pair_now) begin
+      enter_jobs.tag_victim = 1'b0;
+      enter_jobs.tag_new    = 1'b0;
     end
   end
 
@@ -483,6 +571,8 @@ module dbl_repl_exec
       rdata_due_r    <= 1'b0;
       maint_r        <= '0;
       maint_retire_r <= 1'b0;
+      pair_r         <= '0;
+      pair_retire_r  <= 1'b0;
       rel_done_r     <= 1'b0;
       move_done_r    <= 1'b0;
       events_r       <= '0;
@@ -493,12 +583,14 @@ module dbl_repl_exec
         exec_walk_r <= i_walk;
         exec_move_r <= i_move;
       end
-      exec_jobs_r    <= i_load ? load_jobs : exec_jobs_nxt;
-      exec_retired_r <= i_load ? 1'b0 : exec_retired_nxt;
+      exec_jobs_r    <= i_load ? enter_jobs : exec_jobs_nxt;
+      exec_retired_r <= i_load ? pair_now : exec_retired_nxt;
       exec_addr_ok_r <= i_load ? (i_cmd.kind == RC_INVALIDATE) : exec_addr_ok_nxt;
       rdata_due_r    <= maint_r[0].valid && !maint_r[0].write && i_maint_ready;
       maint_r        <= maint_nxt;
       maint_retire_r <= maint_retire_nxt;
+      pair_r         <= pair_nxt;
+      pair_retire_r  <= pair_retire_nxt;
       rel_done_r     <= rel_done_nxt;
       move_done_r    <= move_done_nxt;
       events_r       <= events_nxt;
@@ -518,8 +610,9 @@ module dbl_repl_exec
 
   // Retire only counts in a cycle the port takes the writes, so it is gated
   // with the ready it would otherwise repeat under.
-  assign o_maint        = maint_r;
-  assign o_maint_retire = maint_retire_r && i_maint_ready;
+  assign o_maint[1:0]   = maint_r;
+  assign o_maint[3:2]   = pair_r;
+  assign o_maint_retire = i_maint_ready ? retire_t'(maint_retire_r) + retire_t'(pair_retire_r) : '0;
   assign o_rel_done     = rel_done_r;
   assign o_move_done    = move_done_r;
   assign o_events       = events_r;
@@ -614,6 +707,16 @@ module dbl_repl_exec
     o_maint[0].valid && o_maint[1].valid |->
     ({o_maint[0].loc.skew, o_maint[0].loc.way} != {o_maint[1].loc.skew, o_maint[1].loc.way}))
   else $error("dbl_repl_exec: two maintenance ops on one RAM");
+
+  a_pair_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pair_r[0].valid |-> maint_retire_r && pair_retire_r && o_maint[0].valid)
+  else $error("dbl_repl_exec: paired tag writes without the writes of the command ahead");
+
+  a_pair_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pair_now |-> !load_jobs.tag_read && !load_jobs.alloc && !load_jobs.meta_clear && !load_jobs.meta_move)
+  else $error("dbl_repl_exec: paired command that needs more than its tag writes");
 
   a_maint_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint[1].valid |-> o_maint[0].valid)

@@ -86,10 +86,10 @@ module dbl_tag
   output part_t                  o_credit_part,
 
   // Maintenance port
-  input  maint_op_t [1:0]        i_maint,
+  input  maint_op_t [MAINT_OPS-1:0] i_maint,
   output logic                   o_maint_ready,
   output tag_t                   o_maint_rdata,
-  input  logic                   i_maint_retire,
+  input  retire_t                i_maint_retire,
 
   // Status and events
   output logic                   o_clear_done,
@@ -127,6 +127,9 @@ module dbl_tag
 
   // Lookup control
   logic                          maint_cycle;
+  logic    [PEND_W-1:0]          pend_second;
+  logic                          retire_first;
+  logic                          retire_second;
   logic                          lookup_free;
   logic                          lookup_d;
   logic                          lookup_c;
@@ -280,9 +283,13 @@ module dbl_tag
   // Lookup control
   // ---------------------------------------------------------------------------
 
+  always_comb begin
+    maint_cycle = 1'b0;
+    for (int m = 0; m < MAINT_OPS; m++) maint_cycle |= i_maint[m].valid;
+  end
+
   // A held compare-stage operation reads its sets again in every lookup cycle,
   // so the RAM address and o_ready wait on the decision's fire.
-  assign maint_cycle = i_maint[0].valid || i_maint[1].valid;
   assign lookup_free = clear_done && !maint_cycle;
   assign d_reread    = d_valid_r && d_stale_r && !rd_d_r;
   assign d_free      = !d_valid_r || fire;
@@ -342,7 +349,8 @@ module dbl_tag
   // Pending list as it stands after this cycle
   always_comb begin
     for (int e = 0; e < PEND_DEPTH; e++) begin
-      pend_live[e]  = pend_valid_r[e] && !(i_maint_retire && (pend_head_r == PEND_W'(e)));
+      pend_live[e]  = pend_valid_r[e] && !(retire_first && (pend_head_r == PEND_W'(e))) &&
+          !(retire_second && (pend_second == PEND_W'(e)));
       pend_busy[e]  = pend_q[e].busy;
       pend_claim[e] = pend_q[e].claim;
       pend_loc[e]   = pend_q[e].loc;
@@ -642,6 +650,11 @@ module dbl_tag
 
   assign pend_full = &pend_valid_r;
 
+  // A paired maintenance cycle retires the two oldest entries
+  assign retire_first  = i_maint_retire != '0;
+  assign retire_second = i_maint_retire == retire_t'(2);
+  assign pend_second   = pend_head_r + 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= '0;
@@ -652,9 +665,12 @@ module dbl_tag
         pend_valid_r[pend_tail_r] <= 1'b1;
         pend_tail_r               <= pend_tail_r + 1'b1;
       end
-      if (i_maint_retire) begin
+      if (retire_first) begin
         pend_valid_r[pend_head_r] <= 1'b0;
-        pend_head_r               <= pend_head_r + 1'b1;
+        pend_head_r               <= pend_head_r + PEND_W'(i_maint_retire);
+      end
+      if (retire_second) begin
+        pend_valid_r[pend_second] <= 1'b0;
       end
     end
   end
@@ -761,7 +777,14 @@ module dbl_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_push |-> !pend_full);
 
   a_pend_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_maint_retire |-> pend_head_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_first |-> pend_head_valid);
+
+  a_pend_underflow_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_second |->
+      pend_valid_r[pend_second]);
+
+  a_retire_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_maint_retire) <= MAINT_INSTALLS);
 
   a_ready_after_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> clear_done);

@@ -20,7 +20,7 @@ module dbl_tag_cmp
     input waycnt_t                       i_usable_ways,
 
     // Maintenance writes of this cycle
-    input maint_op_t [1:0] i_maint,
+    input maint_op_t [MAINT_OPS-1:0] i_maint,
 
     // Pending list after this cycle's retirement
     input logic  [PEND_DEPTH-1:0] i_pend_valid,
@@ -64,7 +64,7 @@ module dbl_tag_cmp
     for (int s = 0; s < SKEWS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
         tag[s][w] = i_tag[s][w];
-        for (int m = 0; m < 2; m++) begin
+        for (int m = 0; m < MAINT_OPS; m++) begin
           if (i_maint[m].valid && i_maint[m].write && (i_maint[m].loc.skew == 1'(s)) &&
               (i_maint[m].loc.way == way_t'(w)) && (i_maint[m].loc.set == i_set[s])) begin
             tag[s][w] = i_maint[m].wdata;

@@ -15,8 +15,8 @@ module dbl_tag_ram
     output tag_t [SKEWS-1:0][WAYS-1:0] o_rd_tag,
 
     // Maintenance port
-    input  maint_op_t [1:0] i_maint,
-    output tag_t            o_maint_rdata,
+    input  maint_op_t [MAINT_OPS-1:0] i_maint,
+    output tag_t                      o_maint_rdata,
 
     // Clear after reset
     output logic o_clear_done
@@ -54,9 +54,9 @@ module dbl_tag_ram
       set_t                ram_addr;
       logic [TAG_BITS-1:0] ram_wdata;
       logic [TAG_BITS-1:0] ram_rdata;
-      logic [         1:0] maint_sel;
+      logic [MAINT_OPS-1:0] maint_sel;
 
-      for (genvar m = 0; m < 2; m++) begin : g_sel
+      for (genvar m = 0; m < MAINT_OPS; m++) begin : g_sel
         assign maint_sel[m] = i_maint[m].valid && (i_maint[m].loc.skew == 1'(s)) &&
             (i_maint[m].loc.way == way_t'(w));
       end
@@ -80,6 +80,16 @@ module dbl_tag_ram
           ram_we    = i_maint[1].write;
           ram_addr  = i_maint[1].loc.set;
           ram_wdata = i_maint[1].wdata;
+        end else if (maint_sel[2]) begin
+          ram_en    = 1'b1;
+          ram_we    = i_maint[2].write;
+          ram_addr  = i_maint[2].loc.set;
+          ram_wdata = i_maint[2].wdata;
+        end else if (maint_sel[3]) begin
+          ram_en    = 1'b1;
+          ram_we    = i_maint[3].write;
+          ram_addr  = i_maint[3].loc.set;
+          ram_wdata = i_maint[3].wdata;
         end
       end
 
@@ -126,12 +136,22 @@ module dbl_tag_ram
 
 `ifndef SYNTHESIS
   logic maint_cycle;
+  logic maint_distinct;
 
-  assign maint_cycle = i_maint[0].valid || i_maint[1].valid;
+  always_comb begin
+    maint_cycle    = 1'b0;
+    maint_distinct = 1'b1;
+    for (int m = 0; m < MAINT_OPS; m++) begin
+      maint_cycle |= i_maint[m].valid;
+      for (int n = m + 1; n < MAINT_OPS; n++) begin
+        maint_distinct &= !(i_maint[m].valid && i_maint[n].valid &&
+            (i_maint[m].loc.skew == i_maint[n].loc.skew) && (i_maint[m].loc.way == i_maint[n].loc.way));
+      end
+    end
+  end
 
   a_maint_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_maint[0].valid && i_maint[1].valid |->
-      (i_maint[0].loc.skew != i_maint[1].loc.skew) || (i_maint[0].loc.way != i_maint[1].loc.way));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_distinct);
 
   a_maint_after_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_cycle |-> clear_done_r);

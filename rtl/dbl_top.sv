@@ -190,10 +190,10 @@ module dbl_top
   dcmd_t                            dec_dcmd;
 
   // Maintenance
-  maint_op_t [1:0]                  maint;
+  maint_op_t [MAINT_OPS-1:0]        maint;
   logic                             maint_ready;
   tag_t                             maint_rdata;
-  logic                             maint_retire;
+  retire_t                          maint_retire;
 
   // Release and write-back buffer
   logic                             rel_valid;

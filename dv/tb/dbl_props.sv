@@ -17,7 +17,7 @@ module dbl_props
 
   // Store writes
   input  logic                            i_tag_clear_done,
-  input  maint_op_t [1:0]                 i_maint,
+  input  maint_op_t [MAINT_OPS-1:0]       i_maint,
   input  logic                            i_meta_clear_done,
   input  logic                            i_meta_write,
   input  fptr_t                           i_meta_fptr,
@@ -89,7 +89,7 @@ module dbl_props
       end
       for (int e = 0; e < ENTRIES; e++) meta_shadow[e] <= '0;
     end
-    for (int m = 0; m < 2; m++) begin
+    for (int m = 0; m < MAINT_OPS; m++) begin
       if (i_tag_clear_done && i_maint[m].valid && i_maint[m].write) begin
         tag_shadow[i_maint[m].loc.skew][i_maint[m].loc.set][i_maint[m].loc.way] <=
             i_maint[m].wdata;

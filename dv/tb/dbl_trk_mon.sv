@@ -20,7 +20,7 @@ module dbl_trk_mon
 
     // Tag stage
     input logic            i_search_valid,
-    input maint_op_t [1:0] i_maint,
+    input maint_op_t [MAINT_OPS-1:0] i_maint,
     input logic            i_dec_valid,
     input dec_t            i_dec,
     input logic            i_credit_valid,
@@ -214,7 +214,7 @@ module dbl_trk_mon
       // Window use
       if (i_window) begin
         win_cycles++;
-        if (i_maint[0].valid || i_maint[1].valid) tag_maint++;
+        if (i_maint[0].valid || i_maint[1].valid || i_maint[2].valid || i_maint[3].valid) tag_maint++;
         else if (i_search_valid) tag_lookup++;
         if (i_idx_valid && i_idx_ready) idx_moves++;
         if (i_idx_valid && !i_idx_ready) idx_stalls++;

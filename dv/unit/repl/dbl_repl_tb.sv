@@ -47,10 +47,10 @@ module dbl_repl_tb;
   logic                       rel_ready;
   fptr_t                      rel_fptr;
   logic                       rel_done;
-  maint_op_t [           1:0] maint;
+  maint_op_t [MAINT_OPS-1:0] maint;
   logic                       maint_ready;
   tag_t                       maint_rdata;
-  logic                       maint_retire;
+  retire_t                    maint_retire;
   logic                       resolved_valid;
   seq_t                       resolved_seq;
   logic                       wbb_alloc_valid;
@@ -208,6 +208,8 @@ module dbl_repl_tb;
   int unsigned writebacks_seen;
   int unsigned retires_expected;
   int unsigned retires_seen;
+  int unsigned maint_cycles;
+  int unsigned paired_cycles;
   int unsigned marks_seen;
   seq_t        next_seq;
 
@@ -505,27 +507,30 @@ module dbl_repl_tb;
 
   always @(posedge clk) begin
     exp_op_t    want;
-    bit         retire_wanted;
+    int unsigned retire_wanted;
     bit         consumed_any;
     exp_alloc_t alloc_want;
     dcmd_t      data_want;
 
     read_due      = 1'b0;
-    retire_wanted = 1'b0;
+    retire_wanted = 0;
     consumed_any  = 1'b0;
 
     if (rst_n && engine_check) begin
       // Maintenance port
       if (maint_ready) begin
-        for (int port = 0; port < 2; port++) begin
+        for (int port = 0; port < MAINT_OPS; port++) begin
           if (maint[port].valid) begin
             if (trace) begin
               $display("cycle %0d: port %0d %s", cycle, port, op_text(maint[port]));
             end
             consumed_any  = 1'b1;
             last_activity = cycle;
-            if (port == 1 && !maint[0].valid) begin
-              fail("maintenance op on port 1 alone");
+            if (port % 2 == 1 && !maint[port-1].valid) begin
+              fail($sformatf("maintenance op on port %0d alone", port));
+            end
+            if (port >= 2 && !maint[0].valid) begin
+              fail("paired maintenance op without the ops of the command ahead");
             end
             // A release is issued ahead of commands still queued, so its
             // write is matched aside when the command stream does not match.
@@ -553,7 +558,7 @@ module dbl_repl_tb;
                      want.retire
                      ));
               end
-              retire_wanted = want.retire;
+              retire_wanted += int'(want.retire);
             end
             if (maint[port].write) begin
               stub_tags[loc_index(maint[port].loc)] = maint[port].wdata;
@@ -564,13 +569,13 @@ module dbl_repl_tb;
           end
         end
       end
-      if (maint_retire) begin
-        retires_seen++;
+      retires_seen += int'(maint_retire);
+      if (maint_ready && consumed_any) maint_cycles++;
+      if (maint_ready && maint[2].valid) paired_cycles++;
+      if (int'(maint_retire) != retire_wanted) begin
+        fail($sformatf("retire %0d, expected %0d", maint_retire, retire_wanted));
       end
-      if (maint_retire != retire_wanted) begin
-        fail($sformatf("retire %0b, expected %0b", maint_retire, retire_wanted));
-      end
-      if (maint_retire && !consumed_any) begin
+      if (maint_retire != '0 && !consumed_any) begin
         fail("retire without a maintenance write");
       end
 
@@ -979,13 +984,16 @@ module dbl_repl_tb;
   endtask
 
   // Cycles for a stream of installs with all ports ready
-  task automatic run_stream(input bit write, output int unsigned cycles);
+  task automatic run_stream(input bit write, output int unsigned cycles,
+                            output int unsigned maint_used);
     int unsigned start;
     int unsigned marks;
+    int unsigned maint_start;
     rcmd_t       command;
     @(negedge clk);
-    marks = marks_seen;
-    start = cycle;
+    marks       = marks_seen;
+    start       = cycle;
+    maint_start = maint_cycles;
     for (int i = 0; i < STREAM_LENGTH; i++) begin
       command = make_install(pool_entry(i % POOL_SIZE), write, 1'b0);
       send_stream(command);
@@ -997,6 +1005,7 @@ module dbl_repl_tb;
     end
     cycles = cycle - start;
     wait_drained();
+    maint_used = maint_cycles - maint_start;
   endtask
 
   // Back-to-back pairs on one entry, one bank or one word
@@ -1183,6 +1192,8 @@ module dbl_repl_tb;
   initial begin
     int unsigned cycles_write;
     int unsigned cycles_plain;
+    int unsigned maint_write;
+    int unsigned maint_plain;
     int unsigned seed;
 
     if ($value$plusargs("seed=%d", seed)) begin
@@ -1267,16 +1278,21 @@ module dbl_repl_tb;
     // Throughput with every port ready
     // The first stream leaves every victim clean for the two measured ones.
     ready_percent = 100;
-    run_stream(1'b0, cycles_plain);
-    run_stream(1'b1, cycles_write);
-    run_stream(1'b0, cycles_plain);
+    run_stream(1'b0, cycles_plain, maint_plain);
+    run_stream(1'b1, cycles_write, maint_write);
+    run_stream(1'b0, cycles_plain, maint_plain);
     $display("install stream: %0d cycles for %0d installs without write, %0d with write",
              cycles_plain, STREAM_LENGTH, cycles_write);
+    $display("install stream: %0d maintenance cycles without write, %0d with write, %0d paired",
+             maint_plain, maint_write, paired_cycles);
     if (cycles_write > 2 * STREAM_LENGTH + 12) begin
       fail("clean installs with write slower than one per two cycles");
     end
     if (cycles_plain > 2 * STREAM_LENGTH + 12) begin
       fail("clean installs without write slower than one per two cycles");
+    end
+    if (maint_plain >= STREAM_LENGTH || paired_cycles == 0) begin
+      fail("clean installs never share a maintenance cycle");
     end
 
     if (evictions_seen != evictions_expected || writebacks_seen != writebacks_expected) begin

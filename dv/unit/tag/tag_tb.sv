@@ -91,10 +91,10 @@ module tag_tb;
   logic                 credit_valid;
   part_t                credit_part;
 
-  maint_op_t [      1:0] maint;
+  maint_op_t [MAINT_OPS-1:0] maint;
   logic                 maint_ready;
   tag_t                 maint_rdata;
-  logic                 maint_retire;
+  retire_t              maint_retire;
 
   logic                 clear_done;
   events_t              events;
@@ -372,6 +372,7 @@ module tag_tb;
   part_t   seen_credit [$];
   events_t seen_events;
   rcmd_t   engine_q    [$];
+  int      pairs_done;
   int      rcmd_ready_pct;
   int      dcmd_ready_pct;
 
@@ -852,8 +853,95 @@ module tag_tb;
     end
   endtask
 
+  // Tag writes of one taken command, and whether they fit one cycle
+  task automatic command_ops(input rcmd_t c, output maint_op_t op0, output maint_op_t op1,
+                             output bit one_cycle);
+    tag_t  t;
+    bit    found;
+    rptr_t victim;
+    op0       = '0;
+    op1       = '0;
+    one_cycle = 1'b1;
+    if (c.kind == RC_INVALIDATE) begin
+      op0 = write_op(c.rptr, '0);
+    end else begin
+      found  = 1'b0;
+      victim = '0;
+      for (int s = 0; s < SKEWS; s++) begin
+        for (int set = 0; set < SETS; set++) begin
+          for (int w = 0; w < WAYS; w++) begin
+            if (model_tag[s][set][w].valid && model_tag[s][set][w].fptr == c.fptr) begin
+              found  = 1'b1;
+              victim = {1'(s), set_t'(set), way_t'(w)};
+            end
+          end
+        end
+      end
+      t.valid = 1'b1;
+      t.dom   = c.dom;
+      t.addr  = c.addr;
+      t.fptr  = c.fptr;
+      if (!found) begin
+        op0 = write_op(c.rptr, t);
+      end else begin
+        op0       = write_op(victim, '0);
+        op1       = write_op(c.rptr, t);
+        one_cycle = !(victim.skew == c.rptr.skew && victim.way == c.rptr.way);
+      end
+    end
+  endtask
+
+  // Two taken commands in one maintenance cycle when their four RAMs differ,
+  // as the install engine pairs them
+  task automatic engine_pair();
+    rcmd_t     c0;
+    rcmd_t     c1;
+    maint_op_t ops [4];
+    bit        fit0;
+    bit        fit1;
+    bit        fits;
+    if (engine_q.size() < 2) begin
+      engine_one();
+      return;
+    end
+    c0 = engine_q[0];
+    c1 = engine_q[1];
+    command_ops(c0, ops[0], ops[1], fit0);
+    command_ops(c1, ops[2], ops[3], fit1);
+    fits = fit0 && fit1 && (c0.fptr != c1.fptr) &&
+        (c0.kind != RC_SET_DIRTY) && (c1.kind != RC_SET_DIRTY);
+    for (int m = 0; m < 4; m++) begin
+      for (int n = m + 1; n < 4; n++) begin
+        if (ops[m].valid && ops[n].valid && ops[m].loc.skew == ops[n].loc.skew &&
+            ops[m].loc.way == ops[n].loc.way)
+          fits = 1'b0;
+      end
+    end
+    if (!fits) begin
+      engine_one();
+      return;
+    end
+    void'(engine_q.pop_front());
+    void'(engine_q.pop_front());
+    for (int m = 0; m < 4; m++) maint[m] = ops[m];
+    maint_retire = retire_t'(2);
+    for (int m = 0; m < 4; m++) begin
+      if (maint[m].valid && maint[m].write)
+        model_tag[maint[m].loc.skew][maint[m].loc.set][maint[m].loc.way] = maint[m].wdata;
+    end
+    if (model_pend.size() < 2) fail("paired retire with fewer than two model entries");
+    else begin
+      void'(model_pend.pop_front());
+      void'(model_pend.pop_front());
+    end
+    pairs_done++;
+    step();
+    maint        = '0;
+    maint_retire = '0;
+  endtask
+
   task automatic engine_all();
-    while (engine_q.size() != 0) engine_one();
+    while (engine_q.size() != 0) engine_pair();
   endtask
 
   task automatic do_reset();
@@ -1537,6 +1625,7 @@ module tag_tb;
     want(!dcmd_valid && !rcmd_valid && !dec_valid && !credit_valid, "outputs idle in reset");
     r_after_reset();
     check_clear(8);
+    want(pairs_done != 0, "two installs retired in one maintenance cycle");
 
     if (errors == 0) $display("PASS tag_unit (%0d checks)", checks);
     else $display("FAIL tag_unit (%0d errors in %0d checks)", errors, checks);
