@@ -169,10 +169,12 @@ module dbl_tag_dec
   assign sel_miss_fill = !sel_early && !i_hit && !op_ci;
 
   // Draw for a miss that can install, after a relocation into the way left
-  // A running engine holds the decision even when its partition has lost
-  // every region meanwhile, and so does a choice whose region has gone.
-  assign conf_wait = sel_miss_fill &&
-      (i_conf_lost || (!i_conf_done && (i_conf_busy || (i_conflict && !i_empty))));
+  // A running engine holds the decision whatever its outcome, even when a
+  // re-read turned the miss into a hit or its partition lost every region
+  // meanwhile, so no later decision takes the engine's result. A choice whose
+  // region has gone holds it as well.
+  assign conf_wait = i_conf_busy || (sel_miss_fill &&
+      (i_conf_lost || (!i_conf_done && i_conflict && !i_empty)));
   assign choice = sel_miss_fill && i_conf_choice;
   assign fill_draw = sel_miss_fill && !i_empty &&
       (i_conf_reloc || (!i_conf_busy && !i_conf_done && !i_conflict));
