@@ -241,10 +241,10 @@ The tag stage keeps an ordered list of in-flight installs and invalidations
 (``PEND_DEPTH`` = 8 entries). Each entry holds the entry being evicted or
 removed (its *busy* FPTR) and, for an install, the location claimed for the
 new tag. A tag whose FPTR equals a busy FPTR is busy, and every claimed
-location is occupied. The oldest entry is removed in a cycle with
-``i_maint_retire`` high, after its last tag write has been presented on the
-maintenance port in that cycle. A decision that needs a new entry stalls
-while the list is full.
+location is occupied. ``i_maint_retire`` counts the entries whose last tag
+writes are presented on the maintenance port in that cycle, and the same
+number of the oldest entries is removed (two in a paired cycle, section 4.5).
+A decision that needs a new entry stalls while the list is full.
 
 4.3 Stalls
 ----------
@@ -293,8 +293,8 @@ Install of the decision stage   Compare                     Claimed way of the s
 Install or Clean-Invalidate     Compare                     Tag with the victim or removed FPTR is busy
 hit of the decision stage
 Maintenance write in the        Compare                     Write data replaces the RAM output of the same
-cycle                                                       (skew, set, way), and the pending entry retired in
-                                                            the cycle no longer counts
+cycle                                                       (skew, set, way), and the pending entries retired
+                                                            in the cycle no longer count
 Maintenance cycle while the     Decision                    Decision marked stale and re-read
 decision holds
 Decision fired in the cycle     Decision                    ``DEC_ALLOC`` or ``DEC_REPLAY_PRIMARY`` of the same
@@ -320,10 +320,14 @@ is covered by the match itself.
 4.5 Maintenance port
 --------------------
 
-``i_maint[0]`` and ``i_maint[1]`` each read or write one way of one set. In
-one cycle they name different (skew, way) RAMs. The read data of
-``i_maint[0]`` is on ``o_maint_rdata`` in the next cycle. Maintenance has
-priority over lookups, and ``o_maint_ready`` is low only during the RAM clear.
+``i_maint`` carries ``MAINT_OPS`` (4) operations, each a read or a write of one
+way of one set. Operations 0 and 1 belong to one command of the install
+engine, and operations 2 and 3 to a second command paired with it (section
+5.3). In one cycle all valid operations name different (skew, way) RAMs, so a
+maintenance cycle holds the tag writes of two installs whenever their four
+RAMs differ. Only ``i_maint[0]`` reads, and its data is on ``o_maint_rdata`` in
+the next cycle. Maintenance has priority over lookups, and ``o_maint_ready``
+is low only during the RAM clear.
 
 4.6 Decision
 ------------
@@ -368,7 +372,9 @@ in ``dec``.
 
 A miss that may install and whose compare results show a conflict starts the
 conflict engine (``dbl_tag_conf``) and holds in the decision stage until the
-engine has a result. The start waits until the decision has fetched its own
+engine has a result. A running engine holds the decision whatever its outcome,
+so a miss that a re-read turns into a hit fires only once the engine is done,
+and its firing clears the result before another decision can take it. The start waits until the decision has fetched its own
 draw (``d_known_r``), because until then its empty flag can be the one of the
 partition that the draw port served before. A running engine holds the
 decision even if the empty flag is set meanwhile. The engine samples
@@ -485,7 +491,7 @@ share one word and the words are spread over four one-read one-write banks
 (``dbl_ram_2p``), so every bank has ``ENTRIES / 16`` (``SETS``) rows and the
 clear after reset takes that many cycles. Fewer entries per word would leave
 the 128 KB bank at or below the 4,096-bit limit for flops, and more would
-leave fewer banks for the installs that may later share a cycle. Each bank
+leave fewer banks for the two installs that share a maintenance cycle. Each bank
 takes a read and a write in the same cycle, so a read waits for a write only
 when both use one word.
 
@@ -545,6 +551,17 @@ and new tag in the same (skew, way) RAM take two cycles. The tag of a released
 entry is not on the pending list of the tag stage, so its metadata stays valid
 until the tag is invalid. Every tag that can hit therefore points at a valid
 entry whose ``rptr`` points back at the tag.
+
+Two commands share a maintenance cycle when the second one leaves the metadata
+read stage in the cycle in which the first one loads its last tag writes and
+completes. The second one must be an RC_INSTALL or RC_INVALIDATE whose victim
+is clean or invalid, and all tag writes of both must name different (skew,
+way) RAMs. Its writes take operations 2 and 3 and ``o_maint_retire`` is 2. It
+enters the execute stage with its tag writes done and writes its metadata in
+its first cycle there, which is the cycle in which its tags are written, so no
+lookup finds a valid tag whose metadata points elsewhere. While commands are
+queued, every second clean-victim command is paired, so such a stream needs
+one maintenance cycle for two installs.
 
 5.4 Walker lookups and moves
 ----------------------------
@@ -878,6 +895,20 @@ first cycle that ``o_gen_key`` shows the new key.
 9.3 Tag stage
 -------------
 
+``dbl_tag`` holds the lookup control, the decision stage registers, the draw
+candidate and the pending list, and connects the four modules listed in the
+table below.
+
+==================  =========================================================
+Module              Contents
+==================  =========================================================
+``dbl_tag_ram``     Way RAMs, RAM clear and maintenance port
+``dbl_tag_cmp``     Compare stage with pending and maintenance forwarding
+``dbl_tag_conf``    Conflict engine (relocation and conflict choice)
+``dbl_tag_dec``     Decision outcome, output records, output registers and
+                    ``seq``
+==================  =========================================================
+
 A tag is busy only when it is valid and its entry equals a busy entry of the
 pending list. A generator output is taken only when everything else the
 install needs is free, so a blocked output never consumes one. An empty
@@ -890,13 +921,30 @@ fires, because a held compare-stage operation must read its sets again.
 9.4 Install engine
 ------------------
 
+``dbl_repl`` holds the command queue, the issue stage, the metadata read
+stage and the victim resolution reports, and connects the four modules listed
+in the table below.
+
+==================  =========================================================
+Module              Contents
+==================  =========================================================
+``dbl_repl_draw``   Generator queue and partition draw
+``dbl_repl_meta``   Metadata banks and their clear after reset
+``dbl_repl_exec``   Execute stage, maintenance registers, WBB allocation,
+                    data command queue and walker answers
+``dbl_repl_count``  Global and per-domain conflict counters
+==================  =========================================================
+
 The next command's metadata read overlaps the current command's tag writes. A
 metadata write is forwarded into a command already read from the same word.
 A release holds the execute stage until its metadata is cleared, one cycle
 after its tag write is loaded when the port is ready. For a
 dirty victim the tag is read, the WBB entry taken and ``DC_VICTIM`` sent before
 the tag writes, so the victim's address is in the WBB before its tag becomes
-invalid. ``DC_MARK`` leaves in or after the cycle of the last tag write.
+invalid. ``DC_MARK`` leaves in or after the cycle of the last tag write. The
+pairing test of section 5.3 compares the read stage's metadata, after
+forwarding, with the first command's operations of the same cycle, and it
+needs no change of the command order, the resolution reports or the marks.
 
 9.5 Data store
 --------------
