@@ -55,8 +55,8 @@ module dbl_csr
     input  logic [CNT_W-1:0] i_dom_cnt_rsp_data,
 
     // Region walker
-    input  logic  [  TRACKERS-1:0] i_lock_valid,
-    input  fptr_t [  TRACKERS-1:0] i_lock_fptr,
+    input  logic  [  MISS_ENTRIES-1:0] i_lock_valid,
+    input  fptr_t [  MISS_ENTRIES-1:0] i_lock_fptr,
     output logic                   o_walk_rd_valid,
     input  logic                   i_walk_rd_ready,
     output fptr_t                  o_walk_rd_fptr,

@@ -19,8 +19,8 @@ module dbl_csr_walk
     input logic    i_walk_all,
 
     // Entries held by trackers
-    input logic  [TRACKERS-1:0] i_lock_valid,
-    input fptr_t [TRACKERS-1:0] i_lock_fptr,
+    input logic  [MISS_ENTRIES-1:0] i_lock_valid,
+    input fptr_t [MISS_ENTRIES-1:0] i_lock_fptr,
 
     // Entry lookup in the replacement unit
     output logic  o_walk_rd_valid,
@@ -134,7 +134,7 @@ module dbl_csr_walk
 
   always_comb begin
     lock_clear = 1'b1;
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       if (i_lock_valid[t] && (i_lock_fptr[t][FPTR_W-1-:REGION_W] == region_r)) lock_clear = 1'b0;
     end
   end

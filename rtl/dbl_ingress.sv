@@ -46,7 +46,7 @@ module dbl_ingress
     input  logic        i_replay_valid,
     output logic        o_replay_ready,
     input  slot_t       i_replay_slot,
-    input  trk_t        i_replay_trk,
+    input  ent_t        i_replay_trk,
     input  logic  [1:0] i_replay_gen,
     input  logic        i_replay_err,
 

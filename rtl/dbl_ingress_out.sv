@@ -18,7 +18,7 @@ module dbl_ingress_out
     input  logic        i_replay_valid,
     output logic        o_replay_ready,
     input  slot_t       i_replay_slot,
-    input  trk_t        i_replay_trk,
+    input  ent_t        i_replay_trk,
     input  logic  [1:0] i_replay_gen,
     input  logic        i_replay_err,
 
@@ -83,7 +83,7 @@ module dbl_ingress_out
     record.slot   = i_grant_slot | (i_replay_valid ? i_replay_slot : '0) |
                     (i_int_take ? i_int_slot : '0);
     record.replay = i_replay_valid;
-    record.trk    = i_replay_valid ? i_replay_trk : '0;
+    record.ent    = i_replay_valid ? i_replay_trk : '0;
     record.gen    = i_replay_valid ? i_replay_gen : '0;
     record.err    = i_replay_valid && i_replay_err;
   end

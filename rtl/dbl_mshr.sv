@@ -1,6 +1,6 @@
 // =============================================================================
 // dbl_mshr.sv
-// Miss trackers, write-back buffer and AXI4 master
+// Miss entries, trackers, write-back buffer and AXI4 master
 // =============================================================================
 
 module dbl_mshr
@@ -13,34 +13,38 @@ module dbl_mshr
   input  logic                             i_search_valid,
   input  addr_t                            i_search_addr,
   input  logic                             i_search_replay,
-  input  trk_t                             i_search_trk,
+  input  ent_t                             i_search_ent,
   input  logic [1:0]                       i_search_gen,
   output search_t                          o_search,
-  input  logic [TRACKERS-1:0]              i_search_pin,
+  input  logic [MISS_ENTRIES-1:0]          i_search_pin,
 
-  // Free tracker for the next allocation
+  // Free miss entry for the next allocation
   output logic                             o_alloc_ok,
-  output trk_t                             o_alloc_trk,
+  output ent_t                             o_alloc_ent,
 
   // Decisions
   input  logic                             i_dec_valid,
   input  dec_t                             i_dec,
 
-  // Entries held by trackers
-  output logic [TRACKERS-1:0]              o_lock_valid,
-  output fptr_t [TRACKERS-1:0]             o_lock_fptr,
+  // Data entries held by miss entries
+  output logic [MISS_ENTRIES-1:0]          o_lock_valid,
+  output fptr_t [MISS_ENTRIES-1:0]         o_lock_fptr,
 
   // Replays to admission
   output logic                             o_replay_valid,
   input  logic                             i_replay_ready,
   output slot_t                            o_replay_slot,
-  output trk_t                             o_replay_trk,
+  output ent_t                             o_replay_ent,
   output logic [1:0]                       o_replay_gen,
   output logic                             o_replay_err,
 
-  // Tracker retirement
-  output logic                             o_trk_free_valid,
-  output part_t                            o_trk_free_part,
+  // Miss entry retirement
+  output logic                             o_ent_free_valid,
+  output part_t                            o_ent_free_part,
+
+  // Tracker quota
+  input  logic [PARTITIONS-1:0][TRK_W:0]   i_part_min,
+  input  logic [PARTITIONS-1:0][TRK_W:0]   i_part_max,
 
   // Install resolution marks from the data store
   input  logic                             i_mark_valid,
@@ -62,7 +66,7 @@ module dbl_mshr
   output wbb_t                             o_wbb_alloc_idx,
   input  addr_t                            i_wbb_alloc_addr,
   input  logic                             i_wbb_alloc_owned,
-  input  trk_t                             i_wbb_alloc_trk,
+  input  ent_t                             i_wbb_alloc_ent,
 
   // Write-back buffer data
   input  logic                             i_wbb_wr_valid,
@@ -132,14 +136,14 @@ module dbl_mshr
   logic                    wbb_new_valid;
   wbb_t                    wbb_new_idx;
   logic                    wbb_new_owned;
-  trk_t                    wbb_new_trk;
+  ent_t                    wbb_new_ent;
   logic                    wbb_done_valid;
   wbb_t                    wbb_done_idx;
   logic                    wbb_done_err;
   logic                    wbb_done_owned;
-  trk_t                    wbb_done_trk;
+  ent_t                    wbb_done_ent;
   logic                    wbb_req_valid;
-  trk_t                    wbb_req_trk;
+  ent_t                    wbb_req_ent;
   addr_t                   wbb_req_addr;
   logic                    wbb_req_grant;
   wbb_t                    wbb_req_idx;
@@ -153,10 +157,10 @@ module dbl_mshr
       .o_alloc_idx   (o_wbb_alloc_idx),
       .i_alloc_addr  (i_wbb_alloc_addr),
       .i_alloc_owned (i_wbb_alloc_owned),
-      .i_alloc_trk   (i_wbb_alloc_trk),
+      .i_alloc_ent   (i_wbb_alloc_ent),
       .i_req_valid   (wbb_req_valid),
       .i_req_addr    (wbb_req_addr),
-      .i_req_trk     (wbb_req_trk),
+      .i_req_ent     (wbb_req_ent),
       .o_req_grant   (wbb_req_grant),
       .o_req_idx     (wbb_req_idx),
       .i_wr_valid    (i_wbb_wr_valid),
@@ -168,12 +172,12 @@ module dbl_mshr
       .o_new_valid   (wbb_new_valid),
       .o_new_idx     (wbb_new_idx),
       .o_new_owned   (wbb_new_owned),
-      .o_new_trk     (wbb_new_trk),
+      .o_new_ent     (wbb_new_ent),
       .o_done_valid  (wbb_done_valid),
       .o_done_idx    (wbb_done_idx),
       .o_done_err    (wbb_done_err),
       .o_done_owned  (wbb_done_owned),
-      .o_done_trk    (wbb_done_trk),
+      .o_done_ent    (wbb_done_ent),
       .o_axi_awvalid (o_axi_awvalid),
       .i_axi_awready (i_axi_awready),
       .o_axi_awid    (o_axi_awid),
@@ -195,26 +199,24 @@ module dbl_mshr
   );
 
   // ---------------------------------------------------------------------------
-  // Trackers
-  // ---------------------------------------------------------------------------
-
-  logic                    ar_valid;
-  trk_t                    ar_trk;
-  addr_t                   ar_addr;
-
-  // ---------------------------------------------------------------------------
   // Read data register
   // ---------------------------------------------------------------------------
 
-  // Read beats are registered at the port, so the tracker lookup and the fill
-  // address start from a register. A fill reaches the data store one cycle
-  // after its beat is accepted.
+  // Read beats are registered at the port with the miss entry bound to their
+  // tracker, so the entry lookup and the fill address start from a register.
+  // A fill reaches the data store one cycle after its beat is accepted.
+  logic                    ar_valid;
+  trk_t                    ar_trk;
+  addr_t                   ar_addr;
   logic                    r_valid_r;
   trk_t                    r_trk_r;
+  ent_t                    r_ent_r;
+  ent_t                    rid_ent;
   logic [AXI_DATA_W-1:0]   r_data_r;
   logic                    r_err_r;
   logic                    r_last_r;
   logic                    r_load;
+  logic [TRACKERS-1:0]     trk_busy;
 
   assign o_axi_rready = (!r_valid_r || i_rbeat_ready) && i_rst_n;
   assign r_load       = i_axi_rvalid && o_axi_rready;
@@ -230,27 +232,32 @@ module dbl_mshr
   always_ff @(posedge i_clk) begin
     if (r_load) begin
       r_trk_r  <= trk_t'(i_axi_rid);
+      r_ent_r  <= rid_ent;
       r_data_r <= i_axi_rdata;
       r_err_r  <= (i_axi_rresp != AXI_RESP_OKAY);
       r_last_r <= i_axi_rlast;
     end
   end
 
-  // The trackers take address dependencies only on victim entries, which the
+  // ---------------------------------------------------------------------------
+  // Miss entries
+  // ---------------------------------------------------------------------------
+
+  // The entries take address dependencies only on victim entries, which the
   // install engine alone allocates, so they compare the engine's address. An
-  // owned entry has the address of its owner, the only tracker of that address.
-  dbl_mshr_trk u_trk (
+  // owned WBB entry has the address of its owner, the only miss entry of it.
+  dbl_mshr_ent u_ent (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_search_valid   (i_search_valid),
       .i_search_addr    (i_search_addr),
       .i_search_replay  (i_search_replay),
-      .i_search_trk     (i_search_trk),
+      .i_search_ent     (i_search_ent),
       .i_search_gen     (i_search_gen),
       .o_search         (o_search),
       .i_search_pin     (i_search_pin),
       .o_alloc_ok       (o_alloc_ok),
-      .o_alloc_trk      (o_alloc_trk),
+      .o_alloc_ent      (o_alloc_ent),
       .i_dec_valid      (i_dec_valid),
       .i_dec            (i_dec),
       .o_lock_valid     (o_lock_valid),
@@ -258,11 +265,11 @@ module dbl_mshr
       .o_replay_valid   (o_replay_valid),
       .i_replay_ready   (i_replay_ready),
       .o_replay_slot    (o_replay_slot),
-      .o_replay_trk     (o_replay_trk),
+      .o_replay_ent     (o_replay_ent),
       .o_replay_gen     (o_replay_gen),
       .o_replay_err     (o_replay_err),
-      .o_trk_free_valid (o_trk_free_valid),
-      .o_trk_free_part  (o_trk_free_part),
+      .o_ent_free_valid (o_ent_free_valid),
+      .o_ent_free_part  (o_ent_free_part),
       .i_mark_valid     (i_mark_valid),
       .i_mark_seq       (i_mark_seq),
       .i_resolved_valid (i_resolved_valid),
@@ -278,14 +285,14 @@ module dbl_mshr
       .i_wbb_new_idx    (wbb_new_idx),
       .i_wbb_new_addr   (i_wbb_alloc_addr),
       .i_wbb_new_owned  (wbb_new_owned),
-      .i_wbb_new_trk    (wbb_new_trk),
+      .i_wbb_new_ent    (wbb_new_ent),
       .i_wbb_done_valid (wbb_done_valid),
       .i_wbb_done_idx   (wbb_done_idx),
       .i_wbb_done_err   (wbb_done_err),
       .i_wbb_done_owned (wbb_done_owned),
-      .i_wbb_done_trk   (wbb_done_trk),
+      .i_wbb_done_ent   (wbb_done_ent),
       .o_wbb_req_valid  (wbb_req_valid),
-      .o_wbb_req_trk    (wbb_req_trk),
+      .o_wbb_req_ent    (wbb_req_ent),
       .o_wbb_req_addr   (wbb_req_addr),
       .i_wbb_req_grant  (wbb_req_grant),
       .i_wbb_req_idx    (wbb_req_idx),
@@ -293,18 +300,24 @@ module dbl_mshr
       .o_dcmd_valid     (o_dcmd_valid),
       .i_dcmd_ready     (i_dcmd_ready),
       .o_dcmd           (o_dcmd),
+      .i_part_min       (i_part_min),
+      .i_part_max       (i_part_max),
       .o_ar_valid       (ar_valid),
       .i_ar_ready       (i_axi_arready),
       .o_ar_trk         (ar_trk),
       .o_ar_addr        (ar_addr),
+      .i_rid            (trk_t'(i_axi_rid)),
+      .o_rid_ent        (rid_ent),
       .i_r_valid        (r_valid_r),
       .i_r_trk          (r_trk_r),
+      .i_r_ent          (r_ent_r),
       .i_r_err          (r_err_r),
       .i_r_data         (r_data_r),
       .o_rbeat_valid    (o_rbeat_valid),
       .i_rbeat_ready    (i_rbeat_ready),
       .o_rbeat          (o_rbeat),
-      .o_rd_err         (o_rd_err)
+      .o_rd_err         (o_rd_err),
+      .o_trk_busy       (trk_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -356,6 +369,11 @@ module dbl_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_axi_rvalid |-> (AXI_ID_W'(trk_t'(i_axi_rid)) == i_axi_rid))
   else $error("dbl_mshr: read data ID out of range");
+
+  a_rid_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_rvalid |-> trk_busy[trk_t'(i_axi_rid)])
+  else $error("dbl_mshr: read data for a tracker without a read");
 
   a_rlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,6 +1,6 @@
 // =============================================================================
 // dbl_mshr_chain.sv
-// Waiter chains and replay issue of the trackers
+// Waiter chains and replay issue of the miss entries
 // =============================================================================
 
 module dbl_mshr_chain
@@ -12,25 +12,25 @@ module dbl_mshr_chain
   // Decisions
   input  logic                             i_dec_valid,
   input  dec_kind_e                        i_dec_kind,
-  input  trk_t                             i_dec_trk,
+  input  ent_t                             i_dec_ent,
   input  slot_t                            i_dec_slot,
 
-  // Tracker state
-  input  logic [TRACKERS-1:0]              i_replaying,
-  input  logic [TRACKERS-1:0]              i_replay_start,
-  input  logic [TRACKERS-1:0]              i_push_front,
+  // Entry state
+  input  logic [MISS_ENTRIES-1:0]              i_replaying,
+  input  logic [MISS_ENTRIES-1:0]              i_replay_start,
+  input  logic [MISS_ENTRIES-1:0]              i_push_front,
   input  slot_t                            i_push_front_slot,
   input  logic                             i_prepend_valid,
-  input  trk_t                             i_prepend_trk,
-  input  logic [TRACKERS-1:0][1:0]         i_gen,
-  input  logic [TRACKERS-1:0]              i_err,
-  output logic [TRACKERS-1:0]              o_busy,
+  input  ent_t                             i_prepend_ent,
+  input  logic [MISS_ENTRIES-1:0][1:0]         i_gen,
+  input  logic [MISS_ENTRIES-1:0]              i_err,
+  output logic [MISS_ENTRIES-1:0]              o_busy,
 
   // Replays
   output logic                             o_replay_valid,
   input  logic                             i_replay_ready,
   output slot_t                            o_replay_slot,
-  output trk_t                             o_replay_trk,
+  output ent_t                             o_replay_ent,
   output logic [1:0]                       o_replay_gen,
   output logic                             o_replay_err
 );
@@ -47,38 +47,38 @@ module dbl_mshr_chain
   // State
   // ---------------------------------------------------------------------------
 
-  slot_t                   head_r         [TRACKERS];
-  slot_t                   head_nxt       [TRACKERS];
-  slot_t                   tail_r         [TRACKERS];
-  slot_t                   tail_nxt       [TRACKERS];
-  logic  [TRACKERS-1:0]    chain_r;
-  logic  [TRACKERS-1:0]    chain_nxt;
+  slot_t                   head_r         [MISS_ENTRIES];
+  slot_t                   head_nxt       [MISS_ENTRIES];
+  slot_t                   tail_r         [MISS_ENTRIES];
+  slot_t                   tail_nxt       [MISS_ENTRIES];
+  logic  [MISS_ENTRIES-1:0]    chain_r;
+  logic  [MISS_ENTRIES-1:0]    chain_nxt;
   slot_t                   link_r         [POOL_SLOTS];
-  slot_t                   cursor_r       [TRACKERS];
-  slot_t                   cursor_nxt     [TRACKERS];
-  logic  [TRACKERS-1:0]    cursor_valid_r;
-  logic  [TRACKERS-1:0]    cursor_valid_nxt;
-  cnt_t                    inflight_r     [TRACKERS];
-  cnt_t                    inflight_nxt   [TRACKERS];
-  logic  [TRACKERS-1:0]    stale_r;
-  logic  [TRACKERS-1:0]    stale_nxt;
+  slot_t                   cursor_r       [MISS_ENTRIES];
+  slot_t                   cursor_nxt     [MISS_ENTRIES];
+  logic  [MISS_ENTRIES-1:0]    cursor_valid_r;
+  logic  [MISS_ENTRIES-1:0]    cursor_valid_nxt;
+  cnt_t                    inflight_r     [MISS_ENTRIES];
+  cnt_t                    inflight_nxt   [MISS_ENTRIES];
+  logic  [MISS_ENTRIES-1:0]    stale_r;
+  logic  [MISS_ENTRIES-1:0]    stale_nxt;
 
   // ---------------------------------------------------------------------------
   // Decision decode
   // ---------------------------------------------------------------------------
 
-  logic  [TRACKERS-1:0]    dec_merge;
-  logic  [TRACKERS-1:0]    dec_done;
-  logic  [TRACKERS-1:0]    dec_primary;
-  logic  [TRACKERS-1:0]    dec_replay;
+  logic  [MISS_ENTRIES-1:0]    dec_merge;
+  logic  [MISS_ENTRIES-1:0]    dec_done;
+  logic  [MISS_ENTRIES-1:0]    dec_primary;
+  logic  [MISS_ENTRIES-1:0]    dec_replay;
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      dec_merge[t]   = i_dec_valid && (i_dec_trk == trk_t'(t)) && (i_dec_kind == DEC_MERGE);
-      dec_done[t]    = i_dec_valid && (i_dec_trk == trk_t'(t)) && (i_dec_kind == DEC_REPLAY_DONE);
-      dec_primary[t] = i_dec_valid && (i_dec_trk == trk_t'(t))
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      dec_merge[t]   = i_dec_valid && (i_dec_ent == ent_t'(t)) && (i_dec_kind == DEC_MERGE);
+      dec_done[t]    = i_dec_valid && (i_dec_ent == ent_t'(t)) && (i_dec_kind == DEC_REPLAY_DONE);
+      dec_primary[t] = i_dec_valid && (i_dec_ent == ent_t'(t))
                     && (i_dec_kind == DEC_REPLAY_PRIMARY);
-      dec_replay[t]  = i_dec_valid && (i_dec_trk == trk_t'(t))
+      dec_replay[t]  = i_dec_valid && (i_dec_ent == ent_t'(t))
                     && ((i_dec_kind == DEC_REPLAY_DONE)
                      || (i_dec_kind == DEC_REPLAY_PRIMARY)
                      || (i_dec_kind == DEC_REPLAY_SQUASH));
@@ -89,22 +89,22 @@ module dbl_mshr_chain
   // Replay arbitration
   // ---------------------------------------------------------------------------
 
-  logic  [TRACKERS-1:0]    replay_req;
-  trk_t                    replay_pick;
-  trk_t                    replay_last_r;
+  logic  [MISS_ENTRIES-1:0]    replay_req;
+  ent_t                    replay_pick;
+  ent_t                    replay_last_r;
   logic                    replay_load;
   logic                    replay_valid_r;
   slot_t                   replay_slot_r;
-  trk_t                    replay_trk_r;
+  ent_t                    replay_ent_r;
   logic  [1:0]             replay_gen_r;
   logic                    replay_err_r;
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       replay_req[t] = i_replaying[t] && cursor_valid_r[t] && !stale_r[t] && !dec_primary[t];
     end
 
-    replay_pick = rr_trk(replay_req, replay_last_r);
+    replay_pick = rr_ent(replay_req, replay_last_r);
     replay_load = (|replay_req) && (!replay_valid_r || i_replay_ready);
   end
 
@@ -119,8 +119,8 @@ module dbl_mshr_chain
   // The own slot's link is written whenever a partial write's read beat is
   // presented, to keep the late beat handshake off the link array. The slot is
   // in no chain until it is pushed, so only the write of the push cycle is read.
-  assign link_prepend_val = (dec_merge[i_prepend_trk] && !chain_r[i_prepend_trk]) ?
-                            i_dec_slot : head_r[i_prepend_trk];
+  assign link_prepend_val = (dec_merge[i_prepend_ent] && !chain_r[i_prepend_ent]) ?
+                            i_dec_slot : head_r[i_prepend_ent];
 
   always_comb begin
     slot_t head_mid;
@@ -131,7 +131,7 @@ module dbl_mshr_chain
     link_append     = 1'b0;
     link_append_idx = '0;
 
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       tail_nxt[t]         = tail_r[t];
       cursor_nxt[t]       = cursor_r[t];
       cursor_valid_nxt[t] = cursor_valid_r[t];
@@ -170,7 +170,7 @@ module dbl_mshr_chain
       if (i_replay_start[t]) begin
         cursor_nxt[t]       = head_nxt[t];
         cursor_valid_nxt[t] = chain_nxt[t];
-      end else if (replay_load && (replay_pick == trk_t'(t))) begin
+      end else if (replay_load && (replay_pick == ent_t'(t))) begin
         if (cursor_r[t] == tail_r[t]) begin
           cursor_valid_nxt[t] = dec_merge[t];
           cursor_nxt[t]       = i_dec_slot;
@@ -184,7 +184,7 @@ module dbl_mshr_chain
 
       // Replays in flight
       inflight_nxt[t] = inflight_r[t]
-                      + cnt_t'(replay_load && (replay_pick == trk_t'(t)))
+                      + cnt_t'(replay_load && (replay_pick == ent_t'(t)))
                       - cnt_t'(dec_replay[t]);
       stale_nxt[t]    = (stale_r[t] || dec_primary[t]) && (inflight_nxt[t] != '0);
 
@@ -203,14 +203,14 @@ module dbl_mshr_chain
       stale_r        <= '0;
       replay_valid_r <= 1'b0;
       replay_last_r  <= '0;
-      for (int t = 0; t < TRACKERS; t++) begin
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
         inflight_r[t] <= '0;
       end
     end else begin
       chain_r        <= chain_nxt;
       cursor_valid_r <= cursor_valid_nxt;
       stale_r        <= stale_nxt;
-      for (int t = 0; t < TRACKERS; t++) begin
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
         inflight_r[t] <= inflight_nxt[t];
       end
 
@@ -224,7 +224,7 @@ module dbl_mshr_chain
   end
 
   always_ff @(posedge i_clk) begin
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       head_r[t]   <= head_nxt[t];
       tail_r[t]   <= tail_nxt[t];
       cursor_r[t] <= cursor_nxt[t];
@@ -238,7 +238,7 @@ module dbl_mshr_chain
 
     if (replay_load) begin
       replay_slot_r <= cursor_r[replay_pick];
-      replay_trk_r  <= replay_pick;
+      replay_ent_r  <= replay_pick;
       replay_gen_r  <= i_gen[replay_pick];
       replay_err_r  <= i_err[replay_pick];
     end
@@ -246,7 +246,7 @@ module dbl_mshr_chain
 
   assign o_replay_valid = replay_valid_r;
   assign o_replay_slot  = replay_slot_r;
-  assign o_replay_trk   = replay_trk_r;
+  assign o_replay_ent   = replay_ent_r;
   assign o_replay_gen   = replay_gen_r;
   assign o_replay_err   = replay_err_r;
 
@@ -258,27 +258,27 @@ module dbl_mshr_chain
   a_replay_dec_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec_valid && (i_dec_kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY, DEC_REPLAY_SQUASH})
-    |-> (inflight_r[i_dec_trk] != '0))
+    |-> (inflight_r[i_dec_ent] != '0))
   else $error("dbl_mshr_chain: replay decision without a replay in flight");
 
   a_chain_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec_valid && (i_dec_kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY})
-    |-> chain_r[i_dec_trk] && (head_r[i_dec_trk] == i_dec_slot) && i_replaying[i_dec_trk])
+    |-> chain_r[i_dec_ent] && (head_r[i_dec_ent] == i_dec_slot) && i_replaying[i_dec_ent])
   else $error("dbl_mshr_chain: replay decision not at the chain head");
 
   a_push_front_link :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_push_front != '0) |-> $onehot(
       i_push_front
-  ) && i_prepend_valid && i_push_front[i_prepend_trk])
+  ) && i_prepend_valid && i_push_front[i_prepend_ent])
   else $error("dbl_mshr_chain: push to the front without its link write");
 
   a_replay_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_replay_valid && !i_replay_ready
     |=> o_replay_valid && $stable(
-      {o_replay_slot, o_replay_trk, o_replay_gen, o_replay_err}
+      {o_replay_slot, o_replay_ent, o_replay_gen, o_replay_err}
   ))
   else $error("dbl_mshr_chain: replay changed while stalled");
 `endif

@@ -1,6 +1,6 @@
 // =============================================================================
 // dbl_mshr_cmd.sv
-// Data store commands, releases and buffer requests of trackers
+// Data store commands, releases and buffer requests of miss entries
 // =============================================================================
 
 module dbl_mshr_cmd
@@ -9,13 +9,13 @@ module dbl_mshr_cmd
     input logic i_clk,
     input logic i_rst_n,
 
-    // Trackers with a data store command
-    input  logic  [TRACKERS-1:0] i_cmd_req,
-    input  dcmd_t [TRACKERS-1:0] i_cmd_word,
+    // Miss entries with a data store command
+    input  logic  [MISS_ENTRIES-1:0] i_cmd_req,
+    input  dcmd_t [MISS_ENTRIES-1:0] i_cmd_word,
     output logic                 o_cmd_load,
-    output trk_t                 o_cmd_pick,
+    output ent_t                 o_cmd_pick,
     output logic                 o_cmd_take,
-    output trk_t                 o_cmd_trk,
+    output ent_t                 o_cmd_ent,
     output logic                 o_cmd_to_wb,
 
     // Data store commands
@@ -23,12 +23,12 @@ module dbl_mshr_cmd
     input  logic  i_dcmd_ready,
     output dcmd_t o_dcmd,
 
-    // Trackers releasing their entry
-    input  logic  [TRACKERS-1:0] i_rel_req,
-    input  fptr_t [TRACKERS-1:0] i_fptr,
+    // Miss entries releasing their entry
+    input  logic  [MISS_ENTRIES-1:0] i_rel_req,
+    input  fptr_t [MISS_ENTRIES-1:0] i_fptr,
     output logic                 o_rel_load,
-    output trk_t                 o_rel_pick,
-    output trk_t                 o_rel_trk,
+    output ent_t                 o_rel_pick,
+    output ent_t                 o_rel_ent,
 
     // Entry release
     output logic  o_rel_valid,
@@ -36,14 +36,14 @@ module dbl_mshr_cmd
     output fptr_t o_rel_fptr,
     input  logic  i_rel_done,
 
-    // Trackers asking for a write-back buffer entry
-    input  logic  [TRACKERS-1:0] i_wbb_req,
-    input  addr_t [TRACKERS-1:0] i_addr,
-    output trk_t                 o_wbb_pick,
+    // Miss entries asking for a write-back buffer entry
+    input  logic  [MISS_ENTRIES-1:0] i_wbb_req,
+    input  addr_t [MISS_ENTRIES-1:0] i_addr,
+    output ent_t                 o_wbb_pick,
 
     // Own write-back buffer entry for uncached writes
     output logic  o_wbb_req_valid,
-    output trk_t  o_wbb_req_trk,
+    output ent_t  o_wbb_req_ent,
     output addr_t o_wbb_req_addr
 );
 
@@ -51,25 +51,25 @@ module dbl_mshr_cmd
   // Arbitration
   // ---------------------------------------------------------------------------
 
-  trk_t  cmd_pick;
-  trk_t  rel_pick;
-  trk_t  wbb_pick;
-  trk_t  cmd_last_r;
+  ent_t  cmd_pick;
+  ent_t  rel_pick;
+  ent_t  wbb_pick;
+  ent_t  cmd_last_r;
   logic  cmd_load;
   logic  rel_load;
   logic  cmd_valid_r;
-  trk_t  cmd_trk_r;
+  ent_t  cmd_ent_r;
   dcmd_t cmd_r;
   logic  rel_valid_r;
   logic  rel_busy_r;
-  trk_t  rel_trk_r;
+  ent_t  rel_ent_r;
   fptr_t rel_fptr_r;
   logic  cmd_take;
 
   always_comb begin
-    cmd_pick = rr_trk(i_cmd_req, cmd_last_r);
-    rel_pick = first_trk(i_rel_req);
-    wbb_pick = first_trk(i_wbb_req);
+    cmd_pick = rr_ent(i_cmd_req, cmd_last_r);
+    rel_pick = first_ent(i_rel_req);
+    wbb_pick = first_ent(i_wbb_req);
 
     cmd_take = cmd_valid_r && i_dcmd_ready;
     cmd_load = (|i_cmd_req) && (!cmd_valid_r || i_dcmd_ready);
@@ -77,7 +77,7 @@ module dbl_mshr_cmd
   end
 
   assign o_wbb_req_valid = |i_wbb_req;
-  assign o_wbb_req_trk   = wbb_pick;
+  assign o_wbb_req_ent   = wbb_pick;
   assign o_wbb_req_addr  = i_addr[wbb_pick];
 
   // ---------------------------------------------------------------------------
@@ -114,11 +114,11 @@ module dbl_mshr_cmd
 
   always_ff @(posedge i_clk) begin
     if (cmd_load) begin
-      cmd_trk_r <= cmd_pick;
+      cmd_ent_r <= cmd_pick;
       cmd_r     <= i_cmd_word[cmd_pick];
     end
     if (rel_load) begin
-      rel_trk_r  <= rel_pick;
+      rel_ent_r  <= rel_pick;
       rel_fptr_r <= i_fptr[rel_pick];
     end
   end
@@ -126,11 +126,11 @@ module dbl_mshr_cmd
   assign o_cmd_load   = cmd_load;
   assign o_cmd_pick   = cmd_pick;
   assign o_cmd_take   = cmd_take;
-  assign o_cmd_trk    = cmd_trk_r;
+  assign o_cmd_ent    = cmd_ent_r;
   assign o_cmd_to_wb  = (cmd_r.kind == DC_POOL_TO_WB);
   assign o_rel_load   = rel_load;
   assign o_rel_pick   = rel_pick;
-  assign o_rel_trk    = rel_trk_r;
+  assign o_rel_ent    = rel_ent_r;
   assign o_wbb_pick   = wbb_pick;
 
   assign o_dcmd_valid = cmd_valid_r;

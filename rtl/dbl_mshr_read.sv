@@ -1,6 +1,6 @@
 // =============================================================================
 // dbl_mshr_read.sv
-// Read address issue and read beats of the trackers
+// Tracker binding, read address issue and read beats
 // =============================================================================
 
 module dbl_mshr_read
@@ -9,11 +9,17 @@ module dbl_mshr_read
     input logic i_clk,
     input logic i_rst_n,
 
-    // Trackers waiting to issue a read
-    input  logic  [TRACKERS-1:0] i_ar_req,
-    input  addr_t [TRACKERS-1:0] i_addr,
-    output logic                 o_ar_load,
-    output trk_t                 o_ar_pick,
+    // Tracker quota
+    input logic [PARTITIONS-1:0][TRK_W:0] i_part_min,
+    input logic [PARTITIONS-1:0][TRK_W:0] i_part_max,
+
+    // Entries waiting to issue a read, and entries with a read outstanding
+    input  logic  [MISS_ENTRIES-1:0] i_ar_req,
+    input  logic  [MISS_ENTRIES-1:0] i_rdata,
+    input  addr_t [MISS_ENTRIES-1:0] i_addr,
+    input  part_t [MISS_ENTRIES-1:0] i_part,
+    output logic                     o_ar_load,
+    output ent_t                     o_ar_pick,
 
     // Read requests
     output logic  o_ar_valid,
@@ -21,14 +27,18 @@ module dbl_mshr_read
     output trk_t  o_ar_trk,
     output addr_t o_ar_addr,
 
-    // Tracker fields of a beat
-    input logic  [TRACKERS-1:0] i_beat,
-    input logic  [TRACKERS-1:0] i_read_err,
-    input logic  [TRACKERS-1:0] i_fill,
-    input logic  [TRACKERS-1:0] i_forward,
-    input fptr_t [TRACKERS-1:0] i_fptr,
-    input slot_t [TRACKERS-1:0] i_slot,
-    input id_t   [TRACKERS-1:0] i_id,
+    // Entry bound to a tracker, for the read data register
+    input  trk_t i_rid,
+    output ent_t o_rid_ent,
+
+    // Entry fields of a beat
+    input logic  [MISS_ENTRIES-1:0] i_beat,
+    input logic  [MISS_ENTRIES-1:0] i_read_err,
+    input logic  [MISS_ENTRIES-1:0] i_fill,
+    input logic  [MISS_ENTRIES-1:0] i_forward,
+    input fptr_t [MISS_ENTRIES-1:0] i_fptr,
+    input slot_t [MISS_ENTRIES-1:0] i_slot,
+    input id_t   [MISS_ENTRIES-1:0] i_id,
 
     // Beat taken
     output logic o_r_take,
@@ -37,36 +47,213 @@ module dbl_mshr_read
     // Read beats
     input  logic   i_r_valid,
     input  trk_t   i_r_trk,
+    input  ent_t   i_r_ent,
     input  logic   i_r_err,
     input  beat_t  i_r_data,
     output logic   o_rbeat_valid,
     input  logic   i_rbeat_ready,
     output rbeat_t o_rbeat,
-    output logic   o_rd_err
+    output logic   o_rd_err,
+
+    // Bound trackers, for assertions and the monitor
+    output logic [TRACKERS-1:0] o_trk_busy
 );
 
   // ---------------------------------------------------------------------------
-  // Read address
+  // Types
   // ---------------------------------------------------------------------------
 
-  trk_t  ar_pick;
-  trk_t  ar_last_r;
-  logic  ar_load;
-  logic  ar_valid_r;
-  trk_t  ar_trk_r;
-  addr_t ar_addr_r;
+  localparam int unsigned COUNT_W = TRK_W + 1;
+  localparam int unsigned SUM_W = COUNT_W + PART_W;
 
-  assign ar_pick = rr_trk(i_ar_req, ar_last_r);
-  assign ar_load = (|i_ar_req) && (!ar_valid_r || i_ar_ready);
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  logic   [    TRACKERS-1:0] busy_r;
+  logic   [    TRACKERS-1:0] busy_nxt;
+  ent_t   [    TRACKERS-1:0] bound_ent_r;
+  part_t  [    TRACKERS-1:0] bound_part_r;
+  count_t [  PARTITIONS-1:0] held_r;
+  count_t [  PARTITIONS-1:0] held_nxt;
+  count_t                    free_r;
+  count_t                    free_nxt;
+  logic   [MISS_ENTRIES-1:0] older_r        [MISS_ENTRIES];
+  logic   [MISS_ENTRIES-1:0] older_nxt      [MISS_ENTRIES];
+  logic   [MISS_ENTRIES-1:0] waiting_r;
+  logic   [  PARTITIONS-1:0] quota_r;
+  logic   [  PARTITIONS-1:0] quota_next_r;
+  logic                      bind_r;
+
+  // ---------------------------------------------------------------------------
+  // Tracker quota
+  // ---------------------------------------------------------------------------
+
+  // The quota is registered from the counts of the previous cycle. A bind in
+  // that cycle is not in it yet, so after a bind the stricter quota applies,
+  // which assumes that the bind was of the same partition and came from the
+  // shared pool. Frees in that cycle only loosen the quota.
+  sum_t                      reserve;
+  count_t                    gap            [  PARTITIONS];
+  logic   [  PARTITIONS-1:0] quota_nxt;
+  logic   [  PARTITIONS-1:0] quota_next_nxt;
+  logic   [  PARTITIONS-1:0] quota;
+
+  always_comb begin
+    reserve = '0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      gap[p] = (held_r[p] < count_t'(i_part_min[p])) ? count_t'(i_part_min[p]) - held_r[p] : '0;
+      reserve += sum_t'(gap[p]);
+    end
+
+    for (int p = 0; p < PARTITIONS; p++) begin
+      quota_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
+                  && (free_r >= count_t'(1))
+                  && ((held_r[p] < count_t'(i_part_min[p])) || (sum_t'(free_r) > reserve));
+      quota_next_nxt[p] = (held_r[p] + count_t'(1) < count_t'(i_part_max[p]))
+                       && (free_r >= count_t'(2))
+                       && ((held_r[p] + count_t'(1) < count_t'(i_part_min[p]))
+                        || (sum_t'(free_r) > reserve + sum_t'(1)));
+    end
+
+    quota = bind_r ? quota_next_r : quota_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Oldest waiting entry
+  // ---------------------------------------------------------------------------
+
+  logic  [MISS_ENTRIES-1:0] eligible;
+  logic  [MISS_ENTRIES-1:0] pick_vec;
+  logic  [MISS_ENTRIES-1:0] enter;
+  logic                     waiting_eligible;
+  ent_t                     ar_pick;
+  logic                     ar_load;
+  trk_t                     trk_pick;
+  logic                     ar_valid_r;
+  trk_t                     ar_trk_r;
+  addr_t                    ar_addr_r;
+
+  always_comb begin
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      eligible[e] = i_ar_req[e] && quota[i_part[e]];
+    end
+    waiting_eligible = |(eligible & waiting_r);
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      pick_vec[e] = eligible[e] && ((older_r[e] & eligible) == '0)
+                 && (waiting_r[e] || !waiting_eligible);
+    end
+    ar_pick  = first_ent(pick_vec);
+    trk_pick = first_trk(~busy_r);
+    ar_load  = (|eligible) && (!ar_valid_r || i_ar_ready);
+  end
+
+  // An entry entering the wait is younger than every entry already waiting,
+  // and entries entering together are ordered by index. An entering entry has
+  // no row yet, so it is picked only when no waiting entry is eligible.
+  always_comb begin
+    enter = i_ar_req & ~waiting_r;
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      older_nxt[e] = i_ar_req[e] ? (older_r[e] & i_ar_req) : '0;
+      if (enter[e]) begin
+        older_nxt[e] = waiting_r & i_ar_req;
+        for (int f = 0; f < e; f++) begin
+          older_nxt[e][f] = older_nxt[e][f] || enter[f];
+        end
+      end
+      if (ar_load) begin
+        older_nxt[e][ar_pick] = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read beats
+  // ---------------------------------------------------------------------------
+
+  logic r_take;
+  logic r_err_any;
+  logic r_last;
+
+  assign r_take    = i_r_valid && i_rbeat_ready;
+  assign r_err_any = i_r_err || i_read_err[i_r_ent];
+  assign r_last    = r_take && i_beat[i_r_ent];
+
+  always_comb begin
+    o_rbeat_valid   = i_r_valid;
+    o_rbeat         = '0;
+    o_rbeat.trk     = i_r_trk;
+    o_rbeat.beat    = i_beat[i_r_ent];
+    o_rbeat.data    = i_r_data;
+    o_rbeat.err     = r_err_any;
+    o_rbeat.fill    = i_fill[i_r_ent] && !r_err_any;
+    o_rbeat.fptr    = i_fptr[i_r_ent];
+    o_rbeat.forward = i_forward[i_r_ent];
+    o_rbeat.slot    = i_slot[i_r_ent];
+    o_rbeat.id      = i_id[i_r_ent];
+  end
+
+  assign o_r_take = r_take;
+  assign o_r_err  = r_err_any;
+
+  // ---------------------------------------------------------------------------
+  // Tracker next state
+  // ---------------------------------------------------------------------------
+
+  // A tracker freed by a last beat is bound again from the next cycle on
+  always_comb begin
+    busy_nxt = busy_r;
+    held_nxt = held_r;
+    free_nxt = free_r;
+
+    if (r_last) begin
+      busy_nxt[i_r_trk] = 1'b0;
+      held_nxt[bound_part_r[i_r_trk]] -= count_t'(1);
+      free_nxt += count_t'(1);
+    end
+
+    if (ar_load) begin
+      busy_nxt[trk_pick] = 1'b1;
+      held_nxt[i_part[ar_pick]] += count_t'(1);
+      free_nxt -= count_t'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-      ar_last_r  <= '0;
+      busy_r       <= '0;
+      held_r       <= '0;
+      free_r       <= count_t'(TRACKERS);
+      waiting_r    <= '0;
+      quota_r      <= '0;
+      quota_next_r <= '0;
+      bind_r       <= 1'b0;
+      ar_valid_r   <= 1'b0;
+      o_rd_err     <= 1'b0;
+      for (int e = 0; e < MISS_ENTRIES; e++) begin
+        older_r[e] <= '0;
+      end
     end else begin
+      busy_r       <= busy_nxt;
+      held_r       <= held_nxt;
+      free_r       <= free_nxt;
+      waiting_r    <= i_ar_req & ~({MISS_ENTRIES{ar_load}} & (MISS_ENTRIES'(1) << ar_pick));
+      quota_r      <= quota_nxt;
+      quota_next_r <= quota_next_nxt;
+      bind_r       <= ar_load;
+      o_rd_err     <= r_last && r_err_any;
+      for (int e = 0; e < MISS_ENTRIES; e++) begin
+        older_r[e] <= older_nxt[e];
+      end
       if (ar_load) begin
         ar_valid_r <= 1'b1;
-        ar_last_r  <= ar_pick;
       end else if (i_ar_ready) begin
         ar_valid_r <= 1'b0;
       end
@@ -75,8 +262,10 @@ module dbl_mshr_read
 
   always_ff @(posedge i_clk) begin
     if (ar_load) begin
-      ar_trk_r  <= ar_pick;
-      ar_addr_r <= i_addr[ar_pick];
+      bound_ent_r[trk_pick]  <= ar_pick;
+      bound_part_r[trk_pick] <= i_part[ar_pick];
+      ar_trk_r               <= trk_pick;
+      ar_addr_r              <= i_addr[ar_pick];
     end
   end
 
@@ -85,47 +274,28 @@ module dbl_mshr_read
   assign o_ar_valid = ar_valid_r;
   assign o_ar_trk   = ar_trk_r;
   assign o_ar_addr  = ar_addr_r;
-
-  // ---------------------------------------------------------------------------
-  // Read beats
-  // ---------------------------------------------------------------------------
-
-  logic r_take;
-  logic r_err_any;
-
-  assign r_take    = i_r_valid && i_rbeat_ready;
-  assign r_err_any = i_r_err || i_read_err[i_r_trk];
-
-  always_comb begin
-    o_rbeat_valid   = i_r_valid;
-    o_rbeat         = '0;
-    o_rbeat.trk     = i_r_trk;
-    o_rbeat.beat    = i_beat[i_r_trk];
-    o_rbeat.data    = i_r_data;
-    o_rbeat.err     = r_err_any;
-    o_rbeat.fill    = i_fill[i_r_trk] && !r_err_any;
-    o_rbeat.fptr    = i_fptr[i_r_trk];
-    o_rbeat.forward = i_forward[i_r_trk];
-    o_rbeat.slot    = i_slot[i_r_trk];
-    o_rbeat.id      = i_id[i_r_trk];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_rd_err <= 1'b0;
-    end else begin
-      o_rd_err <= r_take && i_beat[i_r_trk] && r_err_any;
-    end
-  end
-
-  assign o_r_take = r_take;
-  assign o_r_err  = r_err_any;
+  assign o_rid_ent  = bound_ent_r[i_rid];
+  assign o_trk_busy = busy_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  count_t busy_count;
+  count_t held_sum;
+
+  always_comb begin
+    busy_count = '0;
+    held_sum   = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      busy_count += count_t'(busy_r[t]);
+    end
+    for (int p = 0; p < PARTITIONS; p++) begin
+      held_sum += held_r[p];
+    end
+  end
+
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
@@ -135,6 +305,45 @@ module dbl_mshr_read
   ))
   else $error("dbl_mshr_read: read address changed while stalled");
 
+  a_bind_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |-> !busy_r[trk_pick])
+  else $error("dbl_mshr_read: bind of a busy tracker");
+
+  a_trk_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (busy_count + free_r == count_t'(TRACKERS)) && (held_sum == busy_count))
+  else $error("dbl_mshr_read: tracker counts disagree");
+
+  a_beat_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_r_valid |-> busy_r[i_r_trk] && (bound_ent_r[i_r_trk] == i_r_ent))
+  else $error("dbl_mshr_read: read beat of an unbound tracker");
+
+  // An entry has a tracker exactly while its read is outstanding
+  logic [MISS_ENTRIES-1:0] bound_once;
+  logic [MISS_ENTRIES-1:0] bound_twice;
+
+  always_comb begin
+    bound_once  = '0;
+    bound_twice = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (busy_r[t]) begin
+        bound_twice[bound_ent_r[t]] = bound_twice[bound_ent_r[t]] || bound_once[bound_ent_r[t]];
+        bound_once[bound_ent_r[t]]  = 1'b1;
+      end
+    end
+  end
+
+  a_bound_iff_reading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (bound_once == i_rdata) && (bound_twice == '0))
+  else $error("dbl_mshr_read: tracker binding differs from the outstanding reads");
+
+  a_pick_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |-> (pick_vec != '0) && $onehot0(
+      pick_vec & waiting_r
+  ))
+  else $error("dbl_mshr_read: no single oldest waiting entry");
 `endif
 
 endmodule

@@ -1,6 +1,6 @@
 // =============================================================================
 // dbl_mshr_wait.sv
-// Install marks and write-back waits of the trackers
+// Install marks and write-back waits of the miss entries
 // =============================================================================
 
 module dbl_mshr_wait
@@ -9,12 +9,12 @@ module dbl_mshr_wait
     input logic i_clk,
     input logic i_rst_n,
 
-    // Tracker state
-    input logic  [TRACKERS-1:0] i_dec_new,
+    // Entry state
+    input logic  [MISS_ENTRIES-1:0] i_dec_new,
     input addr_t                i_dec_addr,
-    input addr_t [TRACKERS-1:0] i_addr,
-    input seq_t  [TRACKERS-1:0] i_seq,
-    input logic  [TRACKERS-1:0] i_reading,
+    input addr_t [MISS_ENTRIES-1:0] i_addr,
+    input seq_t  [MISS_ENTRIES-1:0] i_seq,
+    input logic  [MISS_ENTRIES-1:0] i_reading,
 
     // Marks and resolved victims
     input logic i_mark_valid,
@@ -33,10 +33,10 @@ module dbl_mshr_wait
     input logic                    i_wbb_done_err,
 
     // Waits
-    output logic [TRACKERS-1:0] o_marked,
-    output logic [TRACKERS-1:0] o_resolved,
-    output logic [TRACKERS-1:0] o_wbb_clear,
-    output logic [TRACKERS-1:0] o_wbb_err,
+    output logic [MISS_ENTRIES-1:0] o_marked,
+    output logic [MISS_ENTRIES-1:0] o_resolved,
+    output logic [MISS_ENTRIES-1:0] o_wbb_clear,
+    output logic [MISS_ENTRIES-1:0] o_wbb_err,
 
     // Write-back buffer entries held behind reads
     output logic [WBB_ENTRIES-1:0] o_wbb_hold
@@ -46,21 +46,21 @@ module dbl_mshr_wait
   // State
   // ---------------------------------------------------------------------------
 
-  logic [WBB_ENTRIES-1:0] wbb_dep_r    [TRACKERS];
-  logic [WBB_ENTRIES-1:0] wbb_dep_nxt  [TRACKERS];
+  logic [WBB_ENTRIES-1:0] wbb_dep_r    [MISS_ENTRIES];
+  logic [WBB_ENTRIES-1:0] wbb_dep_nxt  [MISS_ENTRIES];
   seq_t                   mark_r;
   seq_t                   resolved_r;
-  logic [TRACKERS-1:0]    marked_r;
-  logic [TRACKERS-1:0]    resolved_seen_r;
+  logic [MISS_ENTRIES-1:0]    marked_r;
+  logic [MISS_ENTRIES-1:0]    resolved_seen_r;
 
   // ---------------------------------------------------------------------------
   // Victim and write-back waits
   // ---------------------------------------------------------------------------
 
-  seq_t                   mark_gap     [TRACKERS];
-  seq_t                   resolved_gap [TRACKERS];
-  logic [TRACKERS-1:0]    marked_now;
-  logic [TRACKERS-1:0]    resolved_now_vec;
+  seq_t                   mark_gap     [MISS_ENTRIES];
+  seq_t                   resolved_gap [MISS_ENTRIES];
+  logic [MISS_ENTRIES-1:0]    marked_now;
+  logic [MISS_ENTRIES-1:0]    resolved_now_vec;
   seq_t                   resolved_now;
   logic [WBB_ENTRIES-1:0] wbb_done_vec;
   logic [WBB_ENTRIES-1:0] wbb_new_vec;
@@ -86,9 +86,9 @@ module dbl_mshr_wait
     resolved_now = i_resolved_valid ? i_resolved_seq : resolved_r;
 
     // The modular compare holds only while the counts are less than half the
-    // range past a tracker's seq, and a tracker can wait longer than that on
+    // range past an entry's seq, and an entry can wait longer than that on
     // its write-back, so both results are kept once seen.
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       mark_gap[t]         = mark_r - i_seq[t];
       resolved_gap[t]     = resolved_now - i_seq[t];
       marked_now[t]       = !mark_gap[t][SEQ_W-1];
@@ -102,7 +102,7 @@ module dbl_mshr_wait
 
   // Write-back dependencies
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       if (i_dec_new[t]) begin
         wbb_dep_nxt[t] = dec_dep;
       end else begin
@@ -115,11 +115,11 @@ module dbl_mshr_wait
     end
   end
 
-  // A tracker leaves P_WAIT only with no dependency, so an entry of its
+  // An entry leaves P_WAIT only with no dependency, so an entry of its
   // address that appears later is a write-back that must follow its read.
   always_comb begin
     o_wbb_hold = '0;
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       if (i_reading[t]) begin
         o_wbb_hold |= wbb_dep_r[t];
       end
@@ -136,7 +136,7 @@ module dbl_mshr_wait
       resolved_r      <= '0;
       marked_r        <= '0;
       resolved_seen_r <= '0;
-      for (int t = 0; t < TRACKERS; t++) begin
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
         wbb_dep_r[t] <= '0;
       end
     end else begin
@@ -148,7 +148,7 @@ module dbl_mshr_wait
       end
       marked_r        <= o_marked & ~i_dec_new;
       resolved_seen_r <= o_resolved & ~i_dec_new;
-      for (int t = 0; t < TRACKERS; t++) begin
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
         wbb_dep_r[t] <= wbb_dep_nxt[t];
       end
     end

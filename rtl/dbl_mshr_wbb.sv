@@ -15,12 +15,12 @@ module dbl_mshr_wbb
   output wbb_t                             o_alloc_idx,
   input  addr_t                            i_alloc_addr,
   input  logic                             i_alloc_owned,
-  input  trk_t                             i_alloc_trk,
+  input  ent_t                             i_alloc_ent,
 
   // Allocation for uncached writes
   input  logic                             i_req_valid,
   input  addr_t                            i_req_addr,
-  input  trk_t                             i_req_trk,
+  input  ent_t                             i_req_ent,
   output logic                             o_req_grant,
   output wbb_t                             o_req_idx,
 
@@ -38,12 +38,12 @@ module dbl_mshr_wbb
   output logic                             o_new_valid,
   output wbb_t                             o_new_idx,
   output logic                             o_new_owned,
-  output trk_t                             o_new_trk,
+  output ent_t                             o_new_ent,
   output logic                             o_done_valid,
   output wbb_t                             o_done_idx,
   output logic                             o_done_err,
   output logic                             o_done_owned,
-  output trk_t                             o_done_trk,
+  output ent_t                             o_done_ent,
 
   // AXI4 write address
   output logic                             o_axi_awvalid,
@@ -103,7 +103,7 @@ module dbl_mshr_wbb
   logic  [WBB_ENTRIES-1:0] busy_nxt;
   addr_t                   addr_r      [WBB_ENTRIES];
   logic  [WBB_ENTRIES-1:0] owned_r;
-  trk_t                    owner_r     [WBB_ENTRIES];
+  ent_t                    owner_r     [WBB_ENTRIES];
   logic  [LINE_BEATS-1:0]  filled_r    [WBB_ENTRIES];
   logic  [LINE_BEATS-1:0]  filled_nxt  [WBB_ENTRIES];
   logic  [WBB_ENTRIES-1:0] issued_r;
@@ -116,7 +116,7 @@ module dbl_mshr_wbb
   wbb_t                    alloc_idx;
   addr_t                   alloc_addr;
   logic                    alloc_owned;
-  trk_t                    alloc_trk;
+  ent_t                    alloc_ent;
   logic  [WBB_ENTRIES-1:0] alloc_vec;
   logic  [WBB_ENTRIES-1:0] alloc_same;
   logic                    b_take;
@@ -135,11 +135,11 @@ module dbl_mshr_wbb
     if (i_alloc_valid) begin
       alloc_addr  = i_alloc_addr;
       alloc_owned = i_alloc_owned;
-      alloc_trk   = i_alloc_trk;
+      alloc_ent   = i_alloc_ent;
     end else begin
       alloc_addr  = i_req_addr;
       alloc_owned = 1'b1;
-      alloc_trk   = i_req_trk;
+      alloc_ent   = i_req_ent;
     end
 
     alloc_vec = '0;
@@ -236,7 +236,7 @@ module dbl_mshr_wbb
     if (alloc_fire) begin
       addr_r[alloc_idx]  <= alloc_addr;
       owned_r[alloc_idx] <= alloc_owned;
-      owner_r[alloc_idx] <= alloc_trk;
+      owner_r[alloc_idx] <= alloc_ent;
     end
   end
 
@@ -251,12 +251,12 @@ module dbl_mshr_wbb
   assign o_new_valid  = alloc_fire;
   assign o_new_idx    = alloc_idx;
   assign o_new_owned  = alloc_owned;
-  assign o_new_trk    = alloc_trk;
+  assign o_new_ent    = alloc_ent;
   assign o_done_valid = b_take;
   assign o_done_idx   = b_idx;
   assign o_done_err   = b_err;
   assign o_done_owned = owned_r[b_idx];
-  assign o_done_trk   = owner_r[b_idx];
+  assign o_done_ent   = owner_r[b_idx];
 
   // ---------------------------------------------------------------------------
   // Beat storage

@@ -14,6 +14,7 @@ package dbl_pkg;
   localparam int unsigned SETS        = 4;
   localparam int unsigned WAYS        = 3;
   localparam int unsigned ENTRIES     = 16;
+  localparam int unsigned MISS_ENTRIES = 6;
   localparam int unsigned TRACKERS    = 4;
   localparam int unsigned WBB_ENTRIES = 2;
   localparam int unsigned POOL_SLOTS  = 8;
@@ -21,6 +22,7 @@ package dbl_pkg;
   localparam int unsigned SETS        = 128;
   localparam int unsigned WAYS        = 12;
   localparam int unsigned ENTRIES     = 2048;
+  localparam int unsigned MISS_ENTRIES = 40;
   localparam int unsigned TRACKERS    = 32;
   localparam int unsigned WBB_ENTRIES = 16;
   localparam int unsigned POOL_SLOTS  = 64;
@@ -28,6 +30,7 @@ package dbl_pkg;
   localparam int unsigned SETS        = 2048;
   localparam int unsigned WAYS        = 12;
   localparam int unsigned ENTRIES     = 32768;
+  localparam int unsigned MISS_ENTRIES = 40;
   localparam int unsigned TRACKERS    = 32;
   localparam int unsigned WBB_ENTRIES = 16;
   localparam int unsigned POOL_SLOTS  = 64;
@@ -40,8 +43,8 @@ package dbl_pkg;
   localparam int unsigned BANKS       = 4;
   localparam int unsigned LINE_BEATS  = 2;
 
-  // Response room in beats: two per tracker plus the hit pipeline
-  localparam int unsigned RSP_ROOM    = 2 * TRACKERS + 32;
+  // Response room in beats: two per miss entry plus the hit pipeline
+  localparam int unsigned RSP_ROOM    = 2 * MISS_ENTRIES + 32;
 
   // ---------------------------------------------------------------------------
   // Widths
@@ -60,6 +63,7 @@ package dbl_pkg;
   localparam int unsigned FPTR_W      = $clog2(ENTRIES);
   localparam int unsigned OFFSET_W    = FPTR_W - REGION_W;
   localparam int unsigned RPTR_W      = 1 + SET_W + WAY_W;
+  localparam int unsigned ENT_W       = $clog2(MISS_ENTRIES);
   localparam int unsigned TRK_W       = $clog2(TRACKERS);
   localparam int unsigned WBB_W       = $clog2(WBB_ENTRIES);
   localparam int unsigned SLOT_W      = $clog2(POOL_SLOTS);
@@ -96,6 +100,7 @@ package dbl_pkg;
   typedef logic [SET_W-1:0]      set_t;
   typedef logic [WAY_W-1:0]      way_t;
   typedef logic [FPTR_W-1:0]     fptr_t;
+  typedef logic [ENT_W-1:0]      ent_t;
   typedef logic [TRK_W-1:0]      trk_t;
   typedef logic [WBB_W-1:0]      wbb_t;
   typedef logic [SLOT_W-1:0]     slot_t;
@@ -164,13 +169,13 @@ package dbl_pkg;
     logic       full;
     logic       malformed;
     logic       replay;
-    trk_t       trk;
+    ent_t       ent;
     logic [1:0] gen;
     logic       err;
   } req_t;
 
   // ---------------------------------------------------------------------------
-  // Decision record to the trackers
+  // Decision record to the miss entries
   // ---------------------------------------------------------------------------
 
   typedef enum logic [2:0] {
@@ -183,7 +188,7 @@ package dbl_pkg;
 
   typedef struct packed {
     dec_kind_e  kind;
-    trk_t       trk;
+    ent_t       ent;
     slot_t      slot;
     op_e        op;
     addr_t      addr;
@@ -199,12 +204,12 @@ package dbl_pkg;
   } dec_t;
 
   // ---------------------------------------------------------------------------
-  // Search result from the trackers
+  // Search result from the miss entries
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic       match;
-    trk_t       trk;
+    ent_t       ent;
     logic       squash;
   } search_t;
 
@@ -222,7 +227,7 @@ package dbl_pkg;
   typedef struct packed {
     rcmd_kind_e kind;
     seq_t       seq;
-    trk_t       trk;
+    ent_t       ent;
     fptr_t      fptr;
     rptr_t      rptr;
     addr_t      addr;
@@ -317,8 +322,29 @@ package dbl_pkg;
   } events_t;
 
   // ---------------------------------------------------------------------------
-  // Tracker picks
+  // Entry and tracker picks
   // ---------------------------------------------------------------------------
+
+  // Lowest set bit
+  function automatic ent_t first_ent(input logic [MISS_ENTRIES-1:0] req);
+    ent_t idx;
+    idx = '0;
+    for (int i = MISS_ENTRIES - 1; i >= 0; i--) begin
+      if (req[i]) begin
+        idx = ent_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Round-robin pick after the last grant
+  function automatic ent_t rr_ent(input logic [MISS_ENTRIES-1:0] req, input ent_t last);
+    logic [MISS_ENTRIES-1:0] upper;
+    for (int i = 0; i < MISS_ENTRIES; i++) begin
+      upper[i] = req[i] && (ent_t'(i) > last);
+    end
+    return (|upper) ? first_ent(upper) : first_ent(req);
+  endfunction
 
   // Lowest set bit
   function automatic trk_t first_trk(input logic [TRACKERS-1:0] req);

@@ -29,8 +29,8 @@ module dbl_repl
   input  logic                             i_gen_reseed,
 
   // Entries held by trackers
-  input  logic [TRACKERS-1:0]              i_lock_valid,
-  input  fptr_t [TRACKERS-1:0]             i_lock_fptr,
+  input  logic [MISS_ENTRIES-1:0]              i_lock_valid,
+  input  fptr_t [MISS_ENTRIES-1:0]             i_lock_fptr,
 
   // Commands from the decision stage
   input  logic                             i_rcmd_valid,
@@ -80,7 +80,7 @@ module dbl_repl
   input  wbb_t                             i_wbb_alloc_idx,
   output addr_t                            o_wbb_alloc_addr,
   output logic                             o_wbb_alloc_owned,
-  output trk_t                             o_wbb_alloc_trk,
+  output ent_t                             o_wbb_alloc_trk,
 
   // Data store commands
   output logic                             o_dcmd_valid,
@@ -827,7 +827,7 @@ module dbl_repl
   assign o_wbb_alloc_valid = exec_valid_r && exec_jobs_r.alloc && exec_addr_ok_r && !dq_full;
   assign o_wbb_alloc_addr  = exec_addr_r;
   assign o_wbb_alloc_owned = (exec_cmd_r.kind == RC_INVALIDATE);
-  assign o_wbb_alloc_trk   = exec_cmd_r.trk;
+  assign o_wbb_alloc_trk   = exec_cmd_r.ent;
   assign wbb_fire          = o_wbb_alloc_valid && i_wbb_alloc_ready;
 
   always_comb begin

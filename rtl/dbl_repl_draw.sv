@@ -29,8 +29,8 @@ module dbl_repl_draw
   input  logic                     i_gen_reseed,
 
   // Entries held by trackers
-  input  logic [TRACKERS-1:0]      i_lock_valid,
-  input  fptr_t [TRACKERS-1:0]     i_lock_fptr
+  input  logic [MISS_ENTRIES-1:0]      i_lock_valid,
+  input  fptr_t [MISS_ENTRIES-1:0]     i_lock_fptr
 );
 
   // ---------------------------------------------------------------------------
@@ -228,8 +228,8 @@ module dbl_repl_draw
     region_t                 rank;
     logic    [  REGIONS-1:0] onehot;
     region_t                 region;
-    logic    [ TRACKERS-1:0] lock_hit;
-    logic    [ TRACKERS-1:0] offset_match;
+    logic    [ MISS_ENTRIES-1:0] lock_hit;
+    logic    [ MISS_ENTRIES-1:0] offset_match;
 
     assign word    = gen_queue_r[c];
     assign rank    = gen_rank_r[c][draw_index];
@@ -251,7 +251,7 @@ module dbl_repl_draw
 
     // Entry number
     if (OFFSET_W > 0) begin : g_offset
-      for (genvar t = 0; t < TRACKERS; t++) begin : g_lock
+      for (genvar t = 0; t < MISS_ENTRIES; t++) begin : g_lock
         assign offset_match[t] = (i_lock_fptr[t][OFFSET_W-1:0] == word[OFFSET_LSB+:OFFSET_W]);
       end
       assign cand_fptr[c] = {region, word[OFFSET_LSB+:OFFSET_W]};
@@ -263,7 +263,7 @@ module dbl_repl_draw
     // Locked entries
     // The region part of each lock is matched against the one-hot select rather
     // than the encoded region, which keeps the compare off the encoder output.
-    for (genvar t = 0; t < TRACKERS; t++) begin : g_lock_hit
+    for (genvar t = 0; t < MISS_ENTRIES; t++) begin : g_lock_hit
       assign lock_hit[t] = i_lock_valid[t] && offset_match[t]
                          && onehot[i_lock_fptr[t][FPTR_W-1-:REGION_W]];
     end

@@ -22,17 +22,17 @@ module dbl_tag
 
   // Regions and held entries for the conflict choice
   input  bitmap_t [PARTITIONS-1:0] i_part_bitmap,
-  input  logic [TRACKERS-1:0]    i_lock_valid,
-  input  fptr_t [TRACKERS-1:0]   i_lock_fptr,
+  input  logic [MISS_ENTRIES-1:0]    i_lock_valid,
+  input  fptr_t [MISS_ENTRIES-1:0]   i_lock_fptr,
 
   // Tracker search from the compare stage, result one cycle later
   output logic                   o_search_valid,
   output addr_t                  o_search_addr,
   output logic                   o_search_replay,
-  output trk_t                   o_search_trk,
+  output ent_t                   o_search_trk,
   output logic [1:0]             o_search_gen,
   input  search_t                i_search,
-  output logic [TRACKERS-1:0]    o_search_pin,
+  output logic [MISS_ENTRIES-1:0]    o_search_pin,
 
   // Victim draw, candidate registered a stage ahead
   output part_t                  o_draw_part,
@@ -71,7 +71,7 @@ module dbl_tag
 
   // Tracker allocation
   input  logic                   i_alloc_ok,
-  input  trk_t                   i_alloc_trk,
+  input  ent_t                   i_alloc_trk,
 
   // Decision outputs
   output logic                   o_dec_valid,
@@ -218,7 +218,7 @@ module dbl_tag
   search_t                       d_search_r;
   search_t                       d_search;
   logic                          pin_match_r;
-  trk_t                          pin_trk_r;
+  ent_t                          pin_trk_r;
   logic                          d_fwd_alloc_r;
   logic                          d_fwd_primary_r;
   logic                          d_known_r;
@@ -280,7 +280,7 @@ module dbl_tag
   logic                          fire;
   logic                          new_trk;
   logic                          bump_seq;
-  trk_t                          owner_trk;
+  ent_t                          owner_trk;
   fptr_t                         dec_fptr;
 
   // Output registers
@@ -375,7 +375,7 @@ module dbl_tag
   assign o_search_valid  = c_valid_r;
   assign o_search_addr   = c_req_r.addr;
   assign o_search_replay = c_req_r.replay;
-  assign o_search_trk    = c_req_r.trk;
+  assign o_search_trk    = c_req_r.ent;
   assign o_search_gen    = c_req_r.gen;
 
   // ---------------------------------------------------------------------------
@@ -557,7 +557,7 @@ module dbl_tag
       d_req_r         <= c_req_r;
       d_set_r         <= c_set_r;
       d_fwd_alloc_r   <= d_valid_r && new_trk && (d_req_r.addr == c_req_r.addr);
-      d_fwd_primary_r <= d_valid_r && new_trk && is_replay && (d_req_r.trk == c_req_r.trk);
+      d_fwd_primary_r <= d_valid_r && new_trk && is_replay && (d_req_r.ent == c_req_r.ent);
     end
 
     if (c_move || (d_valid_r && rd_d_r)) begin
@@ -670,15 +670,15 @@ module dbl_tag
   end
 
   always_ff @(posedge i_clk) begin
-    pin_trk_r <= i_search.trk;
+    pin_trk_r <= i_search.ent;
   end
 
   // The match of the cycle before covers every tracker in the first cycle
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      o_search_pin[t] = (pin_match_r && (pin_trk_r == trk_t'(t))) ||
-          (d_valid_r && !d_first_r && ((d_search_r.match && (d_search_r.trk == trk_t'(t))) ||
-           (d_fwd_alloc_r && (dec_r.trk == trk_t'(t)))));
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      o_search_pin[t] = (pin_match_r && (pin_trk_r == ent_t'(t))) ||
+          (d_valid_r && !d_first_r && ((d_search_r.match && (d_search_r.ent == ent_t'(t))) ||
+           (d_fwd_alloc_r && (dec_r.ent == ent_t'(t)))));
     end
   end
 
@@ -780,7 +780,7 @@ module dbl_tag
 
   assign new_trk = sel_hit_inv || sel_miss_inv || sel_miss_fill;
   assign bump_seq = sel_hit_inv || install;
-  assign owner_trk = is_replay ? d_req_r.trk : i_alloc_trk;
+  assign owner_trk = is_replay ? d_req_r.ent : i_alloc_trk;
   assign dec_fptr = install ? (choice ? conf_fptr : d_cand_fptr_r) : hit_fptr;
 
   // Pending entry
@@ -800,7 +800,7 @@ module dbl_tag
 
     dec_nxt          = '0;
     dec_nxt.kind     = DEC_REPLAY_DONE;
-    dec_nxt.trk      = d_req_r.trk;
+    dec_nxt.ent      = d_req_r.ent;
     dec_nxt.slot     = d_req_r.slot;
     dec_nxt.op       = d_req_r.op;
     dec_nxt.addr     = d_req_r.addr;
@@ -817,10 +817,10 @@ module dbl_tag
       dec_nxt.kind = DEC_REPLAY_SQUASH;
     end else if (sel_merge) begin
       dec_nxt.kind = DEC_MERGE;
-      dec_nxt.trk  = d_fwd_alloc_r ? dec_r.trk : d_search.trk;
+      dec_nxt.ent  = d_fwd_alloc_r ? dec_r.ent : d_search.ent;
     end else if (new_trk) begin
       dec_nxt.kind = is_replay ? DEC_REPLAY_PRIMARY : DEC_ALLOC;
-      dec_nxt.trk  = owner_trk;
+      dec_nxt.ent  = owner_trk;
     end
   end
 
@@ -830,7 +830,7 @@ module dbl_tag
     rcmd_nxt       = '0;
     rcmd_nxt.kind  = install ? RC_INSTALL : (sel_hit_inv ? RC_INVALIDATE : RC_SET_DIRTY);
     rcmd_nxt.seq   = bump_seq ? seq_nxt : seq_r;
-    rcmd_nxt.trk   = owner_trk;
+    rcmd_nxt.ent   = owner_trk;
     rcmd_nxt.fptr  = dec_fptr;
     rcmd_nxt.rptr  = install ? claim_loc : hit_loc;
     rcmd_nxt.addr  = d_req_r.addr;

@@ -40,8 +40,8 @@ module dbl_tag_conf
 
   // Regions and held entries of the conflict choice
   input  bitmap_t [PARTITIONS-1:0]      i_part_bitmap,
-  input  logic [TRACKERS-1:0]           i_lock_valid,
-  input  fptr_t [TRACKERS-1:0]          i_lock_fptr,
+  input  logic [MISS_ENTRIES-1:0]           i_lock_valid,
+  input  fptr_t [MISS_ENTRIES-1:0]          i_lock_fptr,
 
   // Older tag writes finished and the install engine idle
   input  logic                          i_drained,
@@ -165,8 +165,8 @@ module dbl_tag_conf
   // tracker holds it
   always_comb begin
     for (int c = 0; c < CANDS; c++) begin
-      logic [TRACKERS-1:0] held;
-      for (int t = 0; t < TRACKERS; t++) begin
+      logic [MISS_ENTRIES-1:0] held;
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
         held[t] = i_lock_valid[t] && (i_lock_fptr[t] == fptr_r[c]);
       end
       choice_ok[c] = cand_r[c] && own_bitmap[fptr_r[c][FPTR_W-1-:REGION_W]] && !(|held);

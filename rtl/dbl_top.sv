@@ -145,24 +145,24 @@ module dbl_top
   logic                             replay_valid;
   logic                             replay_ready;
   slot_t                            replay_slot;
-  trk_t                             replay_trk;
+  ent_t                             replay_ent;
   logic [1:0]                       replay_gen;
   logic                             replay_err;
   logic                             credit_valid;
   part_t                            credit_part;
-  logic                             trk_free_valid;
-  part_t                            trk_free_part;
+  logic                             ent_free_valid;
+  part_t                            ent_free_part;
 
-  // Tracker search and allocation
+  // Miss-entry search and allocation
   logic                             search_valid;
   addr_t                            search_addr;
   logic                             search_replay;
-  trk_t                             search_trk;
+  ent_t                             search_ent;
   logic [1:0]                       search_gen;
   search_t                          search;
-  logic [TRACKERS-1:0]              search_pin;
+  logic [MISS_ENTRIES-1:0]          search_pin;
   logic                             alloc_ok;
-  trk_t                             alloc_trk;
+  ent_t                             alloc_ent;
 
   // Victim draw and locks
   part_t                            draw_part;
@@ -176,8 +176,8 @@ module dbl_top
   fptr_t                            draw_next_fptr;
   logic                             draw_next_tie;
   logic                             draw_next_locked;
-  logic [TRACKERS-1:0]              lock_valid;
-  fptr_t [TRACKERS-1:0]             lock_fptr;
+  logic [MISS_ENTRIES-1:0]          lock_valid;
+  fptr_t [MISS_ENTRIES-1:0]         lock_fptr;
 
   // Decisions
   logic                             dec_valid;
@@ -205,7 +205,7 @@ module dbl_top
   wbb_t                             wbb_alloc_idx;
   addr_t                            wbb_alloc_addr;
   logic                             wbb_alloc_owned;
-  trk_t                             wbb_alloc_trk;
+  ent_t                             wbb_alloc_ent;
   logic                             wbb_wr_valid;
   wbb_wr_t                          wbb_wr;
 
@@ -316,7 +316,7 @@ module dbl_top
     .i_replay_valid   (replay_valid),
     .o_replay_ready   (replay_ready),
     .i_replay_slot    (replay_slot),
-    .i_replay_trk     (replay_trk),
+    .i_replay_trk     (replay_ent),
     .i_replay_gen     (replay_gen),
     .i_replay_err     (replay_err),
     .o_adm_valid      (adm_valid),
@@ -324,8 +324,8 @@ module dbl_top
     .o_adm_req        (adm_req),
     .i_credit_valid   (credit_valid),
     .i_credit_part    (credit_part),
-    .i_trk_free_valid (trk_free_valid),
-    .i_trk_free_part  (trk_free_part),
+    .i_trk_free_valid (ent_free_valid),
+    .i_trk_free_part  (ent_free_part),
     .i_rsp_done_valid (rsp_done_valid),
     .i_rsp_done       (rsp_done),
     .i_pool_rd_en     (pool_rd_en),
@@ -399,7 +399,7 @@ module dbl_top
     .o_search_valid  (search_valid),
     .o_search_addr   (search_addr),
     .o_search_replay (search_replay),
-    .o_search_trk    (search_trk),
+    .o_search_trk    (search_ent),
     .o_search_gen    (search_gen),
     .i_search        (search),
     .o_search_pin    (search_pin),
@@ -433,7 +433,7 @@ module dbl_top
     .o_move_dom      (move_dom),
     .i_move_done     (move_done),
     .i_alloc_ok      (alloc_ok),
-    .i_alloc_trk     (alloc_trk),
+    .i_alloc_trk     (alloc_ent),
     .o_dec_valid     (dec_valid),
     .o_dec           (dec),
     .o_rcmd_valid    (rcmd_valid),
@@ -521,7 +521,7 @@ module dbl_top
     .i_wbb_alloc_idx   (wbb_alloc_idx),
     .o_wbb_alloc_addr  (wbb_alloc_addr),
     .o_wbb_alloc_owned (wbb_alloc_owned),
-    .o_wbb_alloc_trk   (wbb_alloc_trk),
+    .o_wbb_alloc_trk   (wbb_alloc_ent),
     .o_dcmd_valid      (rep_dcmd_valid),
     .i_dcmd_ready      (rep_dcmd_ready),
     .o_dcmd            (rep_dcmd),
@@ -539,12 +539,12 @@ module dbl_top
     .i_search_valid    (search_valid),
     .i_search_addr     (search_addr),
     .i_search_replay   (search_replay),
-    .i_search_trk      (search_trk),
+    .i_search_ent      (search_ent),
     .i_search_gen      (search_gen),
     .o_search          (search),
     .i_search_pin      (search_pin),
     .o_alloc_ok        (alloc_ok),
-    .o_alloc_trk       (alloc_trk),
+    .o_alloc_ent       (alloc_ent),
     .i_dec_valid       (dec_valid),
     .i_dec             (dec),
     .o_lock_valid      (lock_valid),
@@ -552,11 +552,13 @@ module dbl_top
     .o_replay_valid    (replay_valid),
     .i_replay_ready    (replay_ready),
     .o_replay_slot     (replay_slot),
-    .o_replay_trk      (replay_trk),
+    .o_replay_ent      (replay_ent),
     .o_replay_gen      (replay_gen),
     .o_replay_err      (replay_err),
-    .o_trk_free_valid  (trk_free_valid),
-    .o_trk_free_part   (trk_free_part),
+    .o_ent_free_valid  (ent_free_valid),
+    .o_ent_free_part   (ent_free_part),
+    .i_part_min        (part_min),
+    .i_part_max        (part_max),
     .i_mark_valid      (mark_valid),
     .i_mark_seq        (mark_seq),
     .i_resolved_valid  (resolved_valid),
@@ -570,7 +572,7 @@ module dbl_top
     .o_wbb_alloc_idx   (wbb_alloc_idx),
     .i_wbb_alloc_addr  (wbb_alloc_addr),
     .i_wbb_alloc_owned (wbb_alloc_owned),
-    .i_wbb_alloc_trk   (wbb_alloc_trk),
+    .i_wbb_alloc_ent   (wbb_alloc_ent),
     .i_wbb_wr_valid    (wbb_wr_valid),
     .i_wbb_wr          (wbb_wr),
     .o_dcmd_valid      (trk_dcmd_valid),

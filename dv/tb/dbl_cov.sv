@@ -25,10 +25,10 @@ module dbl_cov
     input dcmd_t i_s2_cmd,
 
     // Trackers and write-back buffer
-    input logic  [   TRACKERS-1:0] i_trk_active,
-    input addr_t [   TRACKERS-1:0] i_trk_addr,
-    input logic  [   TRACKERS-1:0] i_lock_valid,
-    input fptr_t [   TRACKERS-1:0] i_lock_fptr,
+    input logic  [MISS_ENTRIES-1:0] i_trk_active,
+    input addr_t [MISS_ENTRIES-1:0] i_trk_addr,
+    input logic  [MISS_ENTRIES-1:0] i_lock_valid,
+    input fptr_t [MISS_ENTRIES-1:0] i_lock_fptr,
     input logic  [WBB_ENTRIES-1:0] i_wbb_busy,
     input logic  [WBB_ENTRIES-1:0] i_wbb_owned,
     input addr_t                   i_wbb_addr       [WBB_ENTRIES],
@@ -104,7 +104,7 @@ module dbl_cov
   // same address asked for the line again before its write response.
   always_comb begin
     dirty_reread = 1'b0;
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         if (i_trk_active[t] && i_wbb_busy[e] && !i_wbb_owned[e] && i_trk_addr[t] == i_wbb_addr[e])
         begin
@@ -117,7 +117,7 @@ module dbl_cov
   always_comb begin
     move_in_flight = 1'b0;
     if (i_move_valid && i_move_ready) begin
-      for (int t = 0; t < TRACKERS; t++) begin
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
         if (i_trk_active[t] && i_trk_addr[t] == i_move_addr) move_in_flight = 1'b1;
       end
     end
@@ -142,7 +142,7 @@ module dbl_cov
     for (int p = 0; p < PARTITIONS; p++) begin
       removed |= bitmap_r[p] & ~i_part_bitmap[p];
     end
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       if (i_lock_valid[t]) locked[i_lock_fptr[t][FPTR_W-1-:REGION_W]] = 1'b1;
     end
     region_busy = (removed & locked) != '0;
@@ -246,8 +246,8 @@ bind dbl_top dbl_cov u_cov (
     .i_dcmd           (dec_dcmd),
     .i_s2_valid       (u_data.s2_valid_r),
     .i_s2_cmd         (u_data.s2_cmd_r),
-    .i_trk_active     (u_mshr.u_trk.active_r),
-    .i_trk_addr       (u_mshr.u_trk.addr_r),
+    .i_trk_active     (u_mshr.u_ent.active_r),
+    .i_trk_addr       (u_mshr.u_ent.addr_r),
     .i_lock_valid     (lock_valid),
     .i_lock_fptr      (lock_fptr),
     .i_wbb_busy       (u_mshr.u_wbb.busy_r),

@@ -136,8 +136,8 @@ module dbl_tb;
 
   assign tb_if.credit_valid   = u_dut.credit_valid;
   assign tb_if.credit_part    = u_dut.credit_part;
-  assign tb_if.trk_free_valid = u_dut.trk_free_valid;
-  assign tb_if.trk_free_part  = u_dut.trk_free_part;
+  assign tb_if.trk_free_valid = u_dut.ent_free_valid;
+  assign tb_if.trk_free_part  = u_dut.ent_free_part;
 
   dbl_trk_mon u_trk_mon (
     .i_clk             (clk),
@@ -154,14 +154,15 @@ module dbl_tb;
     .i_dec_valid       (u_dut.dec_valid),
     .i_dec             (u_dut.dec),
     .i_credit_valid    (u_dut.credit_valid),
-    .i_trk_free_valid  (u_dut.trk_free_valid),
-    .i_trk_free_part   (u_dut.trk_free_part),
+    .i_trk_free_valid  (u_dut.ent_free_valid),
+    .i_trk_free_part   (u_dut.ent_free_part),
     .i_wbb_alloc_valid (u_dut.wbb_alloc_valid),
     .i_wbb_alloc_ready (u_dut.wbb_alloc_ready),
     .i_wbb_alloc_idx   (u_dut.wbb_alloc_idx),
     .i_axi_arvalid     (tb_if.axi_arvalid),
     .i_axi_arready     (tb_if.axi_arready),
     .i_axi_arid        (tb_if.axi_arid),
+    .i_axi_araddr      (tb_if.axi_araddr),
     .i_axi_rvalid      (tb_if.axi_rvalid),
     .i_axi_rready      (tb_if.axi_rready),
     .i_axi_rid         (tb_if.axi_rid),

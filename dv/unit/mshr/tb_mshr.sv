@@ -34,7 +34,7 @@ module tb_mshr;
   typedef struct packed {
     logic    replay;
     slot_t   slot;
-    trk_t    trk;
+    ent_t    ent;
     logic [1:0] gen;
     logic    err;
   } look_t;
@@ -45,7 +45,7 @@ module tb_mshr;
     addr_t   victim_addr;
     fptr_t   victim_fptr;
     logic    owned;
-    trk_t    trk;
+    ent_t    ent;
     logic    fill_write;
     slot_t   slot;
     fptr_t   fptr;
@@ -87,23 +87,25 @@ module tb_mshr;
   logic                       search_valid;
   addr_t                      search_addr;
   logic                       search_replay;
-  trk_t                       search_trk;
+  ent_t                       search_ent;
   logic [1:0]                 search_gen;
   search_t                    search;
   logic                       alloc_ok;
-  trk_t                       alloc_trk;
+  ent_t                       alloc_ent;
   logic                       dec_valid;
   dec_t                       dec;
-  logic [TRACKERS-1:0]        lock_valid;
-  fptr_t [TRACKERS-1:0]       lock_fptr;
+  logic [MISS_ENTRIES-1:0]    lock_valid;
+  fptr_t [MISS_ENTRIES-1:0]   lock_fptr;
   logic                       replay_valid;
   logic                       replay_ready;
   slot_t                      replay_slot;
-  trk_t                       replay_trk;
+  ent_t                       replay_ent;
   logic [1:0]                 replay_gen;
   logic                       replay_err;
-  logic                       trk_free_valid;
-  part_t                      trk_free_part;
+  logic                       ent_free_valid;
+  part_t                      ent_free_part;
+  logic [PARTITIONS-1:0][TRK_W:0] part_min;
+  logic [PARTITIONS-1:0][TRK_W:0] part_max;
   logic                       mark_valid;
   seq_t                       mark_seq;
   logic                       resolved_valid;
@@ -117,7 +119,7 @@ module tb_mshr;
   wbb_t                       wbb_alloc_idx;
   addr_t                      wbb_alloc_addr;
   logic                       wbb_alloc_owned;
-  trk_t                       wbb_alloc_trk;
+  ent_t                       wbb_alloc_ent;
   logic                       wbb_wr_valid;
   wbb_wr_t                    wbb_wr;
   logic                       dcmd_valid;
@@ -169,12 +171,12 @@ module tb_mshr;
       .i_search_valid    (search_valid),
       .i_search_addr     (search_addr),
       .i_search_replay   (search_replay),
-      .i_search_trk      (search_trk),
+      .i_search_ent      (search_ent),
       .i_search_gen      (search_gen),
       .o_search          (search),
       .i_search_pin      ('0),
       .o_alloc_ok        (alloc_ok),
-      .o_alloc_trk       (alloc_trk),
+      .o_alloc_ent       (alloc_ent),
       .i_dec_valid       (dec_valid),
       .i_dec             (dec),
       .o_lock_valid      (lock_valid),
@@ -182,11 +184,13 @@ module tb_mshr;
       .o_replay_valid    (replay_valid),
       .i_replay_ready    (replay_ready),
       .o_replay_slot     (replay_slot),
-      .o_replay_trk      (replay_trk),
+      .o_replay_ent      (replay_ent),
       .o_replay_gen      (replay_gen),
       .o_replay_err      (replay_err),
-      .o_trk_free_valid  (trk_free_valid),
-      .o_trk_free_part   (trk_free_part),
+      .o_ent_free_valid  (ent_free_valid),
+      .o_ent_free_part   (ent_free_part),
+      .i_part_min        (part_min),
+      .i_part_max        (part_max),
       .i_mark_valid      (mark_valid),
       .i_mark_seq        (mark_seq),
       .i_resolved_valid  (resolved_valid),
@@ -200,7 +204,7 @@ module tb_mshr;
       .o_wbb_alloc_idx   (wbb_alloc_idx),
       .i_wbb_alloc_addr  (wbb_alloc_addr),
       .i_wbb_alloc_owned (wbb_alloc_owned),
-      .i_wbb_alloc_trk   (wbb_alloc_trk),
+      .i_wbb_alloc_ent   (wbb_alloc_ent),
       .i_wbb_wr_valid    (wbb_wr_valid),
       .i_wbb_wr          (wbb_wr),
       .o_dcmd_valid      (dcmd_valid),
@@ -290,15 +294,16 @@ module tb_mshr;
   seq_t        seq_last;
   seq_t        mark_last;
   seq_t        resolved_last;
-  seq_t        trk_seq      [TRACKERS];
-  seq_t        trk_older    [TRACKERS];
+  seq_t        trk_seq      [MISS_ENTRIES];
+  seq_t        trk_older    [MISS_ENTRIES];
   int          ar_quick;
   int          ar_delay;
   int          victim_wbb    [CACHE_ENTRIES];
   int          wbb_beats     [WBB_ENTRIES];
   int          ar_count;
-  int          trk_dec_cycle [TRACKERS];
-  logic        trk_active   [TRACKERS];
+  int          trk_dec_cycle [MISS_ENTRIES];
+  addr_t       trk_addr     [MISS_ENTRIES];
+  logic        trk_active   [MISS_ENTRIES];
   int          allocs;
   int          frees;
   int          read_frees;
@@ -396,7 +401,7 @@ module tb_mshr;
   endfunction
 
   function automatic logic entry_locked(input int e);
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       if (lock_valid[t] && lock_fptr[t] == fptr_t'(e)) begin
         return 1'b1;
       end
@@ -499,7 +504,7 @@ module tb_mshr;
   // Decision model
   // ---------------------------------------------------------------------------
 
-  task automatic install_job(input seq_t seq, input int e, input logic owned, input trk_t trk,
+  task automatic install_job(input seq_t seq, input int e, input logic owned, input ent_t ent,
                              input logic fill_write, input slot_t slot);
     job_t item;
     victim_wbb[e] = -1;
@@ -509,7 +514,7 @@ module tb_mshr;
     item.victim_addr = ent_addr[e];
     item.victim_fptr = fptr_t'(e);
     item.owned       = owned;
-    item.trk         = trk;
+    item.ent         = ent;
     item.fill_write  = fill_write;
     item.slot        = slot;
     item.fptr        = fptr_t'(e);
@@ -519,7 +524,7 @@ module tb_mshr;
   task automatic decide(output logic fire, output dec_t out);
     pool_t request;
     logic  match;
-    trk_t  match_trk;
+    ent_t  match_ent;
     logic  squash;
     int    e;
     int    tries;
@@ -529,16 +534,16 @@ module tb_mshr;
     out       = '0;
     fire      = 1'b0;
     match     = search.match;
-    match_trk = search.trk;
+    match_ent = search.ent;
     squash    = search.squash;
 
     // Forwarding from the decision still in the output register
     if (dec_reg_valid) begin
       if (!look_d.replay && dec_reg.kind == DEC_ALLOC && dec_reg.addr == request.addr) begin
         match     = 1'b1;
-        match_trk = dec_reg.trk;
+        match_ent = dec_reg.ent;
       end
-      if (look_d.replay && dec_reg.kind == DEC_REPLAY_PRIMARY && dec_reg.trk == look_d.trk) begin
+      if (look_d.replay && dec_reg.kind == DEC_REPLAY_PRIMARY && dec_reg.ent == look_d.ent) begin
         squash = 1'b1;
       end
     end
@@ -551,7 +556,7 @@ module tb_mshr;
     out.part = request.part;
     out.full = request.full;
     out.seq  = seq_last;
-    out.trk  = look_d.replay ? look_d.trk : alloc_trk;
+    out.ent  = look_d.replay ? look_d.ent : alloc_ent;
     fire     = 1'b1;
 
     if (look_d.replay && squash) begin
@@ -568,7 +573,7 @@ module tb_mshr;
     end
     if (!look_d.replay && match) begin
       out.kind = DEC_MERGE;
-      out.trk  = match_trk;
+      out.ent  = match_ent;
       credits--;
       return;
     end
@@ -606,12 +611,13 @@ module tb_mshr;
         out.seq  = seq_last;
         out.hit  = 1'b1;
         out.fptr = fptr_t'(e);
-        install_job(seq_last, e, 1'b1, out.trk, 1'b0, look_d.slot);
+        install_job(seq_last, e, 1'b1, out.ent, 1'b0, look_d.slot);
         ent_valid[e] = 1'b0;
       end
-      trk_seq[out.trk]   = out.seq;
-      trk_older[out.trk] = out.seq;
-      trk_dec_cycle[out.trk] = cycle;
+      trk_seq[out.ent]   = out.seq;
+      trk_older[out.ent] = out.seq;
+      trk_dec_cycle[out.ent] = cycle;
+      trk_addr[out.ent]      = out.addr;
       return;
     end
 
@@ -632,7 +638,7 @@ module tb_mshr;
       out.seq     = seq_last;
       out.install = 1'b1;
       out.fptr    = fptr_t'(e);
-      install_job(seq_last, e, 1'b0, out.trk, request.full && request.op != OP_READ, look_d.slot);
+      install_job(seq_last, e, 1'b0, out.ent, request.full && request.op != OP_READ, look_d.slot);
       ent_valid[e] = 1'b1;
       ent_dirty[e] = (request.op != OP_READ);
       ent_addr[e]  = request.addr;
@@ -640,9 +646,10 @@ module tb_mshr;
     end else begin
       out.uncached = 1'b1;
     end
-    trk_seq[out.trk]   = out.seq;
-    trk_older[out.trk] = out.seq;
-    trk_dec_cycle[out.trk] = cycle;
+    trk_seq[out.ent]   = out.seq;
+    trk_older[out.ent] = out.seq;
+    trk_dec_cycle[out.ent] = cycle;
+    trk_addr[out.ent]      = out.addr;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -694,7 +701,7 @@ module tb_mshr;
       dec       <= next_dec;
 
       // Tracker retirement
-      if (trk_free_valid) begin
+      if (ent_free_valid) begin
         frees++;
         credits--;
         if (cycle == last_read_cycle + 1) begin
@@ -708,10 +715,10 @@ module tb_mshr;
         look_valid  = 1'b1;
         look.replay = 1'b1;
         look.slot   = replay_slot;
-        look.trk    = replay_trk;
+        look.ent    = replay_ent;
         look.gen    = replay_gen;
         look.err    = replay_err;
-      end else if (new_q.size() != 0 && !quiet_source && credits < int'(TRACKERS) && coin(70)) begin
+      end else if (new_q.size() != 0 && !quiet_source && credits < int'(MISS_ENTRIES) && coin(70)) begin
         pick = -1;
         for (int s = 0; s < POOL_SLOTS; s++) begin
           if (!slot_busy[s] && pick < 0) begin
@@ -729,7 +736,7 @@ module tb_mshr;
           look_valid  = 1'b1;
           look.replay = 1'b0;
           look.slot   = slot;
-          look.trk    = '0;
+          look.ent    = '0;
           look.gen    = '0;
           look.err    = 1'b0;
         end
@@ -737,7 +744,7 @@ module tb_mshr;
       search_valid  <= look_valid;
       search_addr   <= pool[look.slot].addr;
       search_replay <= look.replay;
-      search_trk    <= look.trk;
+      search_ent    <= look.ent;
       search_gen    <= look.gen;
       replay_ready  <= coin(ready_pct);
 
@@ -870,7 +877,7 @@ module tb_mshr;
           wbb_alloc_valid <= 1'b1;
           wbb_alloc_addr  <= job.victim_addr;
           wbb_alloc_owned <= job.owned;
-          wbb_alloc_trk   <= job.trk;
+          wbb_alloc_ent   <= job.ent;
           job_state = 2;
         end else begin
           job_state = 3;
@@ -928,31 +935,50 @@ module tb_mshr;
   // Memory model
   // ---------------------------------------------------------------------------
 
+  // Miss entry of a read address: the latest decided entry of the address
+  function automatic int ar_entry(input addr_t addr);
+    int pick;
+    pick = -1;
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      if (trk_addr[t] == addr && (pick < 0 || trk_dec_cycle[t] >= trk_dec_cycle[pick])) begin
+        pick = t;
+      end
+    end
+    return (pick < 0) ? 0 : pick;
+  endfunction
+
   task automatic model_memory();
     rd_t   rd;
     aw_t   aw;
     b_t    b;
     addr_t addr;
     int    pick;
+    int    ar_ent;
     line_t line;
 
     // Read address, checked when first presented
     addr = araddr[AXI_ADDR_W-1:6];
+    ar_ent = ar_entry(addr);
     if (arvalid && !ar_seen) begin
-      if ($signed(resolved_last - trk_older[arid[TRK_W-1:0]]) < 0) begin
+      for (int i = 0; i < rd_q.size(); i++) begin
+        if (AXI_ID_W'(rd_q[i].id) == arid) begin
+          fail($sformatf("read ID %0d issued while its read is outstanding", arid));
+        end
+      end
+      if ($signed(resolved_last - trk_older[ar_ent]) < 0) begin
         fail($sformatf("read of %0h issued before older victims were resolved", addr));
       end
       ar_count++;
-      ar_delay += cycle - trk_dec_cycle[arid[TRK_W-1:0]];
-      if (cycle - trk_dec_cycle[arid[TRK_W-1:0]] <= 2) begin
+      ar_delay += cycle - trk_dec_cycle[ar_ent];
+      if (cycle - trk_dec_cycle[ar_ent] <= 2) begin
         ar_quick++;
       end
-      if (wbb_holds(addr, trk_older[arid[TRK_W-1:0]])) begin
+      if (wbb_holds(addr, trk_older[ar_ent])) begin
         fail($sformatf("read of %0h issued while a write-back of it is pending", addr));
         for (int e = 0; e < WBB_ENTRIES; e++) begin
           if (wbb_open[e] && wbb_addr_m[e] == addr) begin
             $display("  entry %0d since %0d order %0d trk %0d seq %0d resolved %0d", e,
-                     wbb_since[e], wbb_order[e], arid, trk_seq[arid[TRK_W-1:0]], resolved_last);
+                     wbb_since[e], wbb_order[e], arid, trk_seq[ar_ent], resolved_last);
           end
         end
       end
@@ -1124,10 +1150,15 @@ module tb_mshr;
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       wbb_open[e] = 1'b0;
     end
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       trk_seq[t]       = '0;
       trk_older[t]     = '0;
       trk_dec_cycle[t] = 0;
+      trk_addr[t]      = '0;
+    end
+    for (int p = 0; p < PARTITIONS; p++) begin
+      part_min[p] = '0;
+      part_max[p] = (TRK_W + 1)'(TRACKERS);
     end
     credits         = 0;
     victim_ptr      = 0;

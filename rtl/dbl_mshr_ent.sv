@@ -1,9 +1,9 @@
 // =============================================================================
-// dbl_mshr_trk.sv
-// Miss tracker state, memory actions and read requests
+// dbl_mshr_ent.sv
+// Miss entry state, memory actions and read requests
 // =============================================================================
 
-module dbl_mshr_trk
+module dbl_mshr_ent
   import dbl_pkg::*;
 (
   input  logic                             i_clk,
@@ -13,32 +13,32 @@ module dbl_mshr_trk
   input  logic                             i_search_valid,
   input  addr_t                            i_search_addr,
   input  logic                             i_search_replay,
-  input  trk_t                             i_search_trk,
+  input  ent_t                             i_search_ent,
   input  logic [1:0]                       i_search_gen,
   output search_t                          o_search,
-  input  logic [TRACKERS-1:0]              i_search_pin,
+  input  logic [MISS_ENTRIES-1:0]              i_search_pin,
 
   // Allocation and decisions
   output logic                             o_alloc_ok,
-  output trk_t                             o_alloc_trk,
+  output ent_t                             o_alloc_ent,
   input  logic                             i_dec_valid,
   input  dec_t                             i_dec,
 
   // Held entries
-  output logic [TRACKERS-1:0]              o_lock_valid,
-  output fptr_t [TRACKERS-1:0]             o_lock_fptr,
+  output logic [MISS_ENTRIES-1:0]              o_lock_valid,
+  output fptr_t [MISS_ENTRIES-1:0]             o_lock_fptr,
 
   // Replays
   output logic                             o_replay_valid,
   input  logic                             i_replay_ready,
   output slot_t                            o_replay_slot,
-  output trk_t                             o_replay_trk,
+  output ent_t                             o_replay_ent,
   output logic [1:0]                       o_replay_gen,
   output logic                             o_replay_err,
 
   // Retirement
-  output logic                             o_trk_free_valid,
-  output part_t                            o_trk_free_part,
+  output logic                             o_ent_free_valid,
+  output part_t                            o_ent_free_part,
 
   // Marks and resolved victims
   input  logic                             i_mark_valid,
@@ -60,16 +60,16 @@ module dbl_mshr_trk
   input  wbb_t                             i_wbb_new_idx,
   input  addr_t                            i_wbb_new_addr,
   input  logic                             i_wbb_new_owned,
-  input  trk_t                             i_wbb_new_trk,
+  input  ent_t                             i_wbb_new_ent,
   input  logic                             i_wbb_done_valid,
   input  wbb_t                             i_wbb_done_idx,
   input  logic                             i_wbb_done_err,
   input  logic                             i_wbb_done_owned,
-  input  trk_t                             i_wbb_done_trk,
+  input  ent_t                             i_wbb_done_ent,
 
   // Own write-back buffer entry for uncached writes
   output logic                             o_wbb_req_valid,
-  output trk_t                             o_wbb_req_trk,
+  output ent_t                             o_wbb_req_ent,
   output addr_t                            o_wbb_req_addr,
   input  logic                             i_wbb_req_grant,
   input  wbb_t                             i_wbb_req_idx,
@@ -82,6 +82,10 @@ module dbl_mshr_trk
   input  logic                             i_dcmd_ready,
   output dcmd_t                            o_dcmd,
 
+  // Tracker quota
+  input  logic [PARTITIONS-1:0][TRK_W:0]   i_part_min,
+  input  logic [PARTITIONS-1:0][TRK_W:0]   i_part_max,
+
   // Read requests
   output logic                             o_ar_valid,
   input  logic                             i_ar_ready,
@@ -89,14 +93,18 @@ module dbl_mshr_trk
   output addr_t                            o_ar_addr,
 
   // Read beats
+  input  trk_t                             i_rid,
+  output ent_t                             o_rid_ent,
   input  logic                             i_r_valid,
   input  trk_t                             i_r_trk,
+  input  ent_t                             i_r_ent,
   input  logic                             i_r_err,
   input  beat_t                            i_r_data,
   output logic                             o_rbeat_valid,
   input  logic                             i_rbeat_ready,
   output rbeat_t                           o_rbeat,
-  output logic                             o_rd_err
+  output logic                             o_rd_err,
+  output logic [TRACKERS-1:0]              o_trk_busy
 );
 
   // ---------------------------------------------------------------------------
@@ -114,7 +122,7 @@ module dbl_mshr_trk
     K_CI_MISS   = 3'd6
   } kind_e;
 
-  // Tracker phase
+  // Entry phase
   typedef enum logic [3:0] {
     P_IDLE     = 4'd0,
     P_WAIT     = 4'd1,
@@ -146,13 +154,13 @@ module dbl_mshr_trk
   endfunction
 
   // At least two bits set, as a tree of (any, two) pairs
-  function automatic logic two_free(input logic [TRACKERS-1:0] req);
-    logic [TRACKERS-1:0] any;
-    logic [TRACKERS-1:0] two;
+  function automatic logic two_free(input logic [MISS_ENTRIES-1:0] req);
+    logic [MISS_ENTRIES-1:0] any;
+    logic [MISS_ENTRIES-1:0] two;
     any = req;
     two = '0;
     for (int level = 1; level <= TRK_W; level++) begin
-      for (int i = 0; i < (TRACKERS >> level); i++) begin
+      for (int i = 0; i < (MISS_ENTRIES >> level); i++) begin
         two[i] = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
         any[i] = any[2*i] || any[2*i+1];
       end
@@ -164,50 +172,50 @@ module dbl_mshr_trk
   // State
   // ---------------------------------------------------------------------------
 
-  logic  [TRACKERS-1:0]    active_r;
-  logic  [TRACKERS-1:0]    active_nxt;
-  phase_e                  phase_r        [TRACKERS];
-  phase_e                  phase_nxt      [TRACKERS];
-  kind_e                   kind_r         [TRACKERS];
-  kind_e                   kind_nxt       [TRACKERS];
-  slot_t [TRACKERS-1:0]    slot_r;
-  slot_t                   slot_nxt       [TRACKERS];
-  id_t   [TRACKERS-1:0]    id_r;
-  id_t                     id_nxt         [TRACKERS];
-  op_e                     op_r           [TRACKERS];
-  op_e                     op_nxt         [TRACKERS];
-  addr_t [TRACKERS-1:0]    addr_r;
-  addr_t                   addr_nxt       [TRACKERS];
-  part_t [TRACKERS-1:0]    part_r;
-  part_t                   part_nxt       [TRACKERS];
-  fptr_t [TRACKERS-1:0]    fptr_r;
-  fptr_t                   fptr_nxt       [TRACKERS];
-  seq_t  [TRACKERS-1:0]    seq_r;
-  seq_t                    seq_nxt        [TRACKERS];
-  logic  [TRACKERS-1:0]    hold_r;
-  logic  [TRACKERS-1:0]    hold_nxt;
-  logic  [TRACKERS-1:0][1:0] gen_r;
-  logic  [TRACKERS-1:0][1:0] gen_nxt;
-  logic  [TRACKERS-1:0]    replay_err_r;
-  logic  [TRACKERS-1:0]    replay_err_nxt;
-  logic  [TRACKERS-1:0]    rsp_err_r;
-  logic  [TRACKERS-1:0]    rsp_err_nxt;
-  logic  [TRACKERS-1:0]    wait_err_r;
-  logic  [TRACKERS-1:0]    wait_err_nxt;
-  logic  [TRACKERS-1:0]    own_busy_r;
-  logic  [TRACKERS-1:0]    own_busy_nxt;
-  logic  [TRACKERS-1:0]    own_err_r;
-  logic  [TRACKERS-1:0]    own_err_nxt;
-  wbb_t                    own_idx_r      [TRACKERS];
-  wbb_t                    own_idx_nxt    [TRACKERS];
-  logic  [TRACKERS-1:0]    read_err_r;
-  logic  [TRACKERS-1:0]    read_err_nxt;
-  logic  [TRACKERS-1:0]    beat_r;
-  logic  [TRACKERS-1:0]    beat_nxt;
-  logic  [TRACKERS-1:0]    victim_wait_r;
-  logic  [TRACKERS-1:0]    victim_wait_nxt;
-  wbb_t                    victim_idx_r   [TRACKERS];
-  wbb_t                    victim_idx_nxt [TRACKERS];
+  logic  [MISS_ENTRIES-1:0]    active_r;
+  logic  [MISS_ENTRIES-1:0]    active_nxt;
+  phase_e                  phase_r        [MISS_ENTRIES];
+  phase_e                  phase_nxt      [MISS_ENTRIES];
+  kind_e                   kind_r         [MISS_ENTRIES];
+  kind_e                   kind_nxt       [MISS_ENTRIES];
+  slot_t [MISS_ENTRIES-1:0]    slot_r;
+  slot_t                   slot_nxt       [MISS_ENTRIES];
+  id_t   [MISS_ENTRIES-1:0]    id_r;
+  id_t                     id_nxt         [MISS_ENTRIES];
+  op_e                     op_r           [MISS_ENTRIES];
+  op_e                     op_nxt         [MISS_ENTRIES];
+  addr_t [MISS_ENTRIES-1:0]    addr_r;
+  addr_t                   addr_nxt       [MISS_ENTRIES];
+  part_t [MISS_ENTRIES-1:0]    part_r;
+  part_t                   part_nxt       [MISS_ENTRIES];
+  fptr_t [MISS_ENTRIES-1:0]    fptr_r;
+  fptr_t                   fptr_nxt       [MISS_ENTRIES];
+  seq_t  [MISS_ENTRIES-1:0]    seq_r;
+  seq_t                    seq_nxt        [MISS_ENTRIES];
+  logic  [MISS_ENTRIES-1:0]    hold_r;
+  logic  [MISS_ENTRIES-1:0]    hold_nxt;
+  logic  [MISS_ENTRIES-1:0][1:0] gen_r;
+  logic  [MISS_ENTRIES-1:0][1:0] gen_nxt;
+  logic  [MISS_ENTRIES-1:0]    replay_err_r;
+  logic  [MISS_ENTRIES-1:0]    replay_err_nxt;
+  logic  [MISS_ENTRIES-1:0]    rsp_err_r;
+  logic  [MISS_ENTRIES-1:0]    rsp_err_nxt;
+  logic  [MISS_ENTRIES-1:0]    wait_err_r;
+  logic  [MISS_ENTRIES-1:0]    wait_err_nxt;
+  logic  [MISS_ENTRIES-1:0]    own_busy_r;
+  logic  [MISS_ENTRIES-1:0]    own_busy_nxt;
+  logic  [MISS_ENTRIES-1:0]    own_err_r;
+  logic  [MISS_ENTRIES-1:0]    own_err_nxt;
+  wbb_t                    own_idx_r      [MISS_ENTRIES];
+  wbb_t                    own_idx_nxt    [MISS_ENTRIES];
+  logic  [MISS_ENTRIES-1:0]    read_err_r;
+  logic  [MISS_ENTRIES-1:0]    read_err_nxt;
+  logic  [MISS_ENTRIES-1:0]    beat_r;
+  logic  [MISS_ENTRIES-1:0]    beat_nxt;
+  logic  [MISS_ENTRIES-1:0]    victim_wait_r;
+  logic  [MISS_ENTRIES-1:0]    victim_wait_nxt;
+  wbb_t                    victim_idx_r   [MISS_ENTRIES];
+  wbb_t                    victim_idx_nxt [MISS_ENTRIES];
 
   // Shared
   search_t                 search_r;
@@ -217,15 +225,15 @@ module dbl_mshr_trk
   // Decision decode
   // ---------------------------------------------------------------------------
 
-  logic  [TRACKERS-1:0]    dec_hit;
-  logic  [TRACKERS-1:0]    dec_alloc;
-  logic  [TRACKERS-1:0]    dec_primary;
+  logic  [MISS_ENTRIES-1:0]    dec_hit;
+  logic  [MISS_ENTRIES-1:0]    dec_alloc;
+  logic  [MISS_ENTRIES-1:0]    dec_primary;
   kind_e                   dec_kind;
   logic                    dec_hold;
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      dec_hit[t]     = i_dec_valid && (i_dec.trk == trk_t'(t));
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      dec_hit[t]     = i_dec_valid && (i_dec.ent == ent_t'(t));
       dec_alloc[t]   = dec_hit[t] && (i_dec.kind == DEC_ALLOC);
       dec_primary[t] = dec_hit[t] && (i_dec.kind == DEC_REPLAY_PRIMARY);
     end
@@ -233,7 +241,7 @@ module dbl_mshr_trk
     dec_hold = i_dec.install || ((i_dec.op == OP_CLEAN_INV) && i_dec.hit);
   end
 
-  // Trackers match on the address alone and a miss that does not install is
+  // Miss entries match on the address alone and a miss that does not install is
   // uncached, so the domain and uncached fields are not kept.
   /* verilator lint_off UNUSEDSIGNAL */
   logic dec_unused;
@@ -244,28 +252,28 @@ module dbl_mshr_trk
   // Search
   // ---------------------------------------------------------------------------
 
-  logic  [TRACKERS-1:0]    search_match;
-  trk_t                    search_trk;
+  logic  [MISS_ENTRIES-1:0]    search_match;
+  ent_t                    search_ent;
   logic  [1:0]             squash_gen;
   logic                    squash_replaying;
 
   always_comb begin
-    search_trk = '0;
-    for (int t = 0; t < TRACKERS; t++) begin
+    search_ent = '0;
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       search_match[t] = i_search_valid
                      && (dec_alloc[t] || active_r[t])
                      && ((dec_alloc[t] ? i_dec.addr : addr_r[t]) == i_search_addr)
-                     && !(i_search_replay && (i_search_trk == trk_t'(t)));
-      search_trk |= search_match[t] ? trk_t'(t) : '0;
+                     && !(i_search_replay && (i_search_ent == ent_t'(t)));
+      search_ent |= search_match[t] ? ent_t'(t) : '0;
     end
 
-    squash_gen       = gen_r[i_search_trk] + {1'b0, dec_primary[i_search_trk]};
-    squash_replaying = active_r[i_search_trk]
-                    && (phase_r[i_search_trk] == P_REPLAY)
-                    && !dec_primary[i_search_trk];
+    squash_gen       = gen_r[i_search_ent] + {1'b0, dec_primary[i_search_ent]};
+    squash_replaying = active_r[i_search_ent]
+                    && (phase_r[i_search_ent] == P_REPLAY)
+                    && !dec_primary[i_search_ent];
 
     search_nxt.match  = |search_match;
-    search_nxt.trk    = search_trk;
+    search_nxt.ent    = search_ent;
     search_nxt.squash = i_search_valid && i_search_replay
                      && ((squash_gen != i_search_gen) || !squash_replaying);
   end
@@ -273,36 +281,36 @@ module dbl_mshr_trk
   assign o_search = search_r;
 
   // ---------------------------------------------------------------------------
-  // Free tracker and held entries
+  // Free entry and held entries
   // ---------------------------------------------------------------------------
 
-  logic  [TRACKERS-1:0]    free;
-  logic  [TRACKERS-1:0]    free_second;
-  trk_t                    free_first_trk;
-  trk_t                    free_second_trk;
+  logic  [MISS_ENTRIES-1:0]    free;
+  logic  [MISS_ENTRIES-1:0]    free_second;
+  ent_t                    free_first_ent;
+  ent_t                    free_second_ent;
 
-  // The two lowest free trackers are found in parallel, so the decision in
+  // The two lowest free miss entries are found in parallel, so the decision in
   // this cycle only selects between them.
   always_comb begin
     free           = ~active_r;
-    free_first_trk = first_trk(free);
+    free_first_ent = first_ent(free);
     free_second    = free;
-    free_second[free_first_trk] = 1'b0;
-    free_second_trk = first_trk(free_second);
+    free_second[free_first_ent] = 1'b0;
+    free_second_ent = first_ent(free_second);
 
-    if (dec_alloc[free_first_trk]) begin
-      o_alloc_trk = free_second_trk;
+    if (dec_alloc[free_first_ent]) begin
+      o_alloc_ent = free_second_ent;
     end else begin
-      o_alloc_trk = free_first_trk;
+      o_alloc_ent = free_first_ent;
     end
 
-    // An allocation always takes one of the two trackers offered, so the
-    // flag needs only the allocation and not its tracker, which is late.
+    // An allocation always takes one of the two miss entries offered, so the
+    // flag needs only the allocation and not its entry, which is late.
     o_alloc_ok = two_free(free) || ((|free) && !(i_dec_valid && (i_dec.kind == DEC_ALLOC)));
   end
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       if (dec_alloc[t] || dec_primary[t]) begin
         o_lock_valid[t] = dec_hold;
         o_lock_fptr[t]  = i_dec.fptr;
@@ -317,14 +325,14 @@ module dbl_mshr_trk
   // Victim and write-back waits
   // ---------------------------------------------------------------------------
 
-  logic  [TRACKERS-1:0]    marked;
-  logic  [TRACKERS-1:0]    resolved;
-  logic  [TRACKERS-1:0]    wbb_clear;
-  logic  [TRACKERS-1:0]    wbb_err;
-  logic  [TRACKERS-1:0]    reading;
+  logic  [MISS_ENTRIES-1:0]    marked;
+  logic  [MISS_ENTRIES-1:0]    resolved;
+  logic  [MISS_ENTRIES-1:0]    wbb_clear;
+  logic  [MISS_ENTRIES-1:0]    wbb_err;
+  logic  [MISS_ENTRIES-1:0]    reading;
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       reading[t] = active_r[t] && ((phase_r[t] == P_AR) || (phase_r[t] == P_RDATA));
     end
   end
@@ -360,26 +368,33 @@ module dbl_mshr_trk
   // Memory actions
   // ---------------------------------------------------------------------------
 
-  logic  [TRACKERS-1:0]    ar_req;
-  logic  [TRACKERS-1:0]    cmd_req;
-  logic  [TRACKERS-1:0]    rel_req;
-  logic  [TRACKERS-1:0]    wbb_req;
-  dcmd_t [TRACKERS-1:0]    cmd_word;
-  trk_t                    ar_pick;
-  trk_t                    cmd_pick;
-  trk_t                    rel_pick;
-  trk_t                    wbb_pick;
+  logic  [MISS_ENTRIES-1:0]    read_go;
+  logic  [MISS_ENTRIES-1:0]    rdata;
+  logic  [MISS_ENTRIES-1:0]    ar_req;
+  logic  [MISS_ENTRIES-1:0]    cmd_req;
+  logic  [MISS_ENTRIES-1:0]    rel_req;
+  logic  [MISS_ENTRIES-1:0]    wbb_req;
+  dcmd_t [MISS_ENTRIES-1:0]    cmd_word;
+  ent_t                    ar_pick;
+  ent_t                    cmd_pick;
+  ent_t                    rel_pick;
+  ent_t                    wbb_pick;
   logic                    ar_load;
   logic                    cmd_load;
   logic                    rel_load;
   logic                    cmd_take;
-  trk_t                    cmd_trk_r;
+  ent_t                    cmd_ent_r;
   logic                    cmd_to_wb;
-  trk_t                    rel_trk_r;
+  ent_t                    rel_ent_r;
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      ar_req[t]     = active_r[t] && (phase_r[t] == P_AR);
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      read_go[t]    = active_r[t] && (phase_r[t] == P_WAIT) && !dec_primary[t]
+                   && ((kind_r[t] == K_READ_FILL) || (kind_r[t] == K_READ_UNC)
+                    || (kind_r[t] == K_WR_PART))
+                   && resolved[t] && wbb_clear[t] && !victim_wait_r[t] && !wait_err_r[t];
+      ar_req[t]     = (active_r[t] && (phase_r[t] == P_AR)) || read_go[t];
+      rdata[t]      = active_r[t] && (phase_r[t] == P_RDATA);
       cmd_req[t]    = active_r[t] && ((phase_r[t] == P_RSP) || (phase_r[t] == P_TOWB));
       rel_req[t]    = active_r[t] && (phase_r[t] == P_REL);
       wbb_req[t]    = active_r[t] && (phase_r[t] == P_WBALLOC);
@@ -404,7 +419,7 @@ module dbl_mshr_trk
       .o_cmd_load      (cmd_load),
       .o_cmd_pick      (cmd_pick),
       .o_cmd_take      (cmd_take),
-      .o_cmd_trk       (cmd_trk_r),
+      .o_cmd_ent       (cmd_ent_r),
       .o_cmd_to_wb     (cmd_to_wb),
       .o_dcmd_valid    (o_dcmd_valid),
       .i_dcmd_ready    (i_dcmd_ready),
@@ -413,7 +428,7 @@ module dbl_mshr_trk
       .i_fptr          (fptr_r),
       .o_rel_load      (rel_load),
       .o_rel_pick      (rel_pick),
-      .o_rel_trk       (rel_trk_r),
+      .o_rel_ent       (rel_ent_r),
       .o_rel_valid     (o_rel_valid),
       .i_rel_ready     (i_rel_ready),
       .o_rel_fptr      (o_rel_fptr),
@@ -422,7 +437,7 @@ module dbl_mshr_trk
       .i_addr          (addr_r),
       .o_wbb_pick      (wbb_pick),
       .o_wbb_req_valid (o_wbb_req_valid),
-      .o_wbb_req_trk   (o_wbb_req_trk),
+      .o_wbb_req_ent   (o_wbb_req_ent),
       .o_wbb_req_addr  (o_wbb_req_addr)
   );
 
@@ -430,34 +445,40 @@ module dbl_mshr_trk
   // Read port
   // ---------------------------------------------------------------------------
 
-  logic  [TRACKERS-1:0]    fill_kind;
-  logic  [TRACKERS-1:0]    forward_kind;
+  logic  [MISS_ENTRIES-1:0]    fill_kind;
+  logic  [MISS_ENTRIES-1:0]    forward_kind;
   logic                    r_take;
   logic                    r_err_any;
   logic                    read_last;
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       fill_kind[t]    = (kind_r[t] == K_READ_FILL) || (kind_r[t] == K_WR_PART);
       forward_kind[t] = (kind_r[t] == K_READ_FILL) || (kind_r[t] == K_READ_UNC);
     end
   end
 
-  // A read that failed keeps its tracker to release the entry it installed
-  assign read_last = i_r_valid && beat_r[i_r_trk] && forward_kind[i_r_trk]
-                  && !(r_err_any && hold_r[i_r_trk]);
+  // A read that failed keeps its entry to release the entry it installed
+  assign read_last = i_r_valid && beat_r[i_r_ent] && forward_kind[i_r_ent]
+                  && !(r_err_any && hold_r[i_r_ent]);
 
   dbl_mshr_read u_read (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_part_min    (i_part_min),
+      .i_part_max    (i_part_max),
       .i_ar_req      (ar_req),
+      .i_rdata       (rdata),
       .i_addr        (addr_r),
+      .i_part        (part_r),
       .o_ar_load     (ar_load),
       .o_ar_pick     (ar_pick),
       .o_ar_valid    (o_ar_valid),
       .i_ar_ready    (i_ar_ready),
       .o_ar_trk      (o_ar_trk),
       .o_ar_addr     (o_ar_addr),
+      .i_rid         (i_rid),
+      .o_rid_ent     (o_rid_ent),
       .i_beat        (beat_r),
       .i_read_err    (read_err_r),
       .i_fill        (fill_kind),
@@ -469,28 +490,30 @@ module dbl_mshr_trk
       .o_r_err       (r_err_any),
       .i_r_valid     (i_r_valid),
       .i_r_trk       (i_r_trk),
+      .i_r_ent       (i_r_ent),
       .i_r_err       (i_r_err),
       .i_r_data      (i_r_data),
       .o_rbeat_valid (o_rbeat_valid),
       .i_rbeat_ready (i_rbeat_ready),
       .o_rbeat       (o_rbeat),
-      .o_rd_err      (o_rd_err)
+      .o_rd_err      (o_rd_err),
+      .o_trk_busy    (o_trk_busy)
   );
 
   // ---------------------------------------------------------------------------
-  // Tracker next state
+  // Entry next state
   // ---------------------------------------------------------------------------
 
   logic                    retire_any;
-  trk_t                    retire_trk;
-  logic  [TRACKERS-1:0]    replaying;
-  logic  [TRACKERS-1:0]    replay_start;
-  logic  [TRACKERS-1:0]    push_front;
+  ent_t                    retire_ent;
+  logic  [MISS_ENTRIES-1:0]    replaying;
+  logic  [MISS_ENTRIES-1:0]    replay_start;
+  logic  [MISS_ENTRIES-1:0]    push_front;
   slot_t                   push_front_slot;
-  logic  [TRACKERS-1:0]    chain_busy;
+  logic  [MISS_ENTRIES-1:0]    chain_busy;
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       replaying[t] = active_r[t] && (phase_r[t] == P_REPLAY);
     end
   end
@@ -504,13 +527,13 @@ module dbl_mshr_trk
       .i_part           (part_r),
       .i_read_last      (read_last),
       .i_read_take      (r_take),
-      .i_read_trk       (i_r_trk),
+      .i_read_ent       (i_r_ent),
       .i_search_match   (search_match),
       .i_search_pin     (i_search_pin),
       .o_retire_valid   (retire_any),
-      .o_retire_trk     (retire_trk),
-      .o_trk_free_valid (o_trk_free_valid),
-      .o_trk_free_part  (o_trk_free_part)
+      .o_retire_ent     (retire_ent),
+      .o_ent_free_valid (o_ent_free_valid),
+      .o_ent_free_part  (o_ent_free_part)
   );
 
   always_comb begin
@@ -519,9 +542,9 @@ module dbl_mshr_trk
 
     last_beat       = 1'b0;
     entry_err       = 1'b0;
-    push_front_slot = slot_r[i_r_trk];
+    push_front_slot = slot_r[i_r_ent];
 
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       active_nxt[t]       = active_r[t];
       phase_nxt[t]        = phase_r[t];
       kind_nxt[t]         = kind_r[t];
@@ -553,7 +576,7 @@ module dbl_mshr_trk
         wait_err_nxt[t] = 1'b1;
       end
 
-      if (i_wbb_done_valid && i_wbb_done_owned && (i_wbb_done_trk == trk_t'(t))) begin
+      if (i_wbb_done_valid && i_wbb_done_owned && (i_wbb_done_ent == ent_t'(t))) begin
         own_busy_nxt[t] = 1'b0;
         own_err_nxt[t]  = own_err_r[t] || i_wbb_done_err;
       end
@@ -586,7 +609,7 @@ module dbl_mshr_trk
           && (i_wbb_filled[victim_idx_r[t]] || !i_wbb_busy[victim_idx_r[t]])) begin
         victim_wait_nxt[t] = 1'b0;
       end
-      if (i_wbb_new_valid && !i_wbb_new_owned && (i_wbb_new_trk == trk_t'(t))) begin
+      if (i_wbb_new_valid && !i_wbb_new_owned && (i_wbb_new_ent == ent_t'(t))) begin
         victim_wait_nxt[t] = 1'b1;
         victim_idx_nxt[t]  = i_wbb_new_idx;
       end
@@ -602,7 +625,7 @@ module dbl_mshr_trk
 
       // The install engine takes an owned entry after the decision, so the
       // set wins over the clear above.
-      if (i_wbb_new_valid && i_wbb_new_owned && (i_wbb_new_trk == trk_t'(t))) begin
+      if (i_wbb_new_valid && i_wbb_new_owned && (i_wbb_new_ent == ent_t'(t))) begin
         own_busy_nxt[t] = 1'b1;
         own_idx_nxt[t]  = i_wbb_new_idx;
       end
@@ -636,7 +659,10 @@ module dbl_mshr_trk
                 end
               end
               default: begin
-                if (resolved[t] && wbb_clear[t] && !victim_wait_r[t]) begin
+                if (read_go[t] && ar_load && (ar_pick == ent_t'(t))) begin
+                  phase_nxt[t] = P_RDATA;
+                  beat_nxt[t]  = 1'b0;
+                end else if (resolved[t] && wbb_clear[t] && !victim_wait_r[t]) begin
                   phase_nxt[t]   = wait_err_r[t] ? P_RSP : P_AR;
                   rsp_err_nxt[t] = wait_err_r[t];
                 end
@@ -646,14 +672,14 @@ module dbl_mshr_trk
         end
 
         P_AR: begin
-          if (ar_load && (ar_pick == trk_t'(t))) begin
+          if (ar_load && (ar_pick == ent_t'(t))) begin
             phase_nxt[t] = P_RDATA;
             beat_nxt[t]  = 1'b0;
           end
         end
 
         P_RDATA: begin
-          if (r_take && (i_r_trk == trk_t'(t))) begin
+          if (r_take && (i_r_ent == ent_t'(t))) begin
             last_beat       = beat_r[t];
             beat_nxt[t]     = !beat_r[t];
             read_err_nxt[t] = r_err_any;
@@ -671,7 +697,7 @@ module dbl_mshr_trk
         end
 
         P_WBALLOC: begin
-          if (i_wbb_req_grant && (wbb_pick == trk_t'(t))) begin
+          if (i_wbb_req_grant && (wbb_pick == ent_t'(t))) begin
             phase_nxt[t]    = P_TOWB;
             own_busy_nxt[t] = 1'b1;
             own_idx_nxt[t]  = i_wbb_req_idx;
@@ -686,13 +712,13 @@ module dbl_mshr_trk
         end
 
         P_TOWB, P_RSP: begin
-          if (cmd_load && (cmd_pick == trk_t'(t))) begin
+          if (cmd_load && (cmd_pick == ent_t'(t))) begin
             phase_nxt[t] = P_CMD;
           end
         end
 
         P_CMD: begin
-          if (cmd_take && (cmd_trk_r == trk_t'(t))) begin
+          if (cmd_take && (cmd_ent_r == ent_t'(t))) begin
             if (cmd_to_wb) begin
               phase_nxt[t] = P_BWAIT;
             end else if (rsp_err_r[t] && hold_r[t] && (kind_r[t] != K_CI_HIT)) begin
@@ -706,13 +732,13 @@ module dbl_mshr_trk
         end
 
         P_REL: begin
-          if (rel_load && (rel_pick == trk_t'(t))) begin
+          if (rel_load && (rel_pick == ent_t'(t))) begin
             phase_nxt[t] = P_RELWAIT;
           end
         end
 
         P_RELWAIT: begin
-          if (i_rel_done && (rel_trk_r == trk_t'(t))) begin
+          if (i_rel_done && (rel_ent_r == ent_t'(t))) begin
             hold_nxt[t]     = 1'b0;
             replay_start[t] = 1'b1;
           end
@@ -735,7 +761,7 @@ module dbl_mshr_trk
       end
 
       // Retirement
-      if (retire_any && (retire_trk == trk_t'(t))) begin
+      if (retire_any && (retire_ent == ent_t'(t))) begin
         active_nxt[t] = 1'b0;
         phase_nxt[t]  = P_IDLE;
         hold_nxt[t]   = 1'b0;
@@ -761,7 +787,7 @@ module dbl_mshr_trk
       victim_wait_r  <= '0;
       gen_r          <= '0;
       search_r       <= '0;
-      for (int t = 0; t < TRACKERS; t++) begin
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
         phase_r[t]   <= P_IDLE;
         kind_r[t]    <= K_READ_FILL;
       end
@@ -778,7 +804,7 @@ module dbl_mshr_trk
       victim_wait_r  <= victim_wait_nxt;
       gen_r          <= gen_nxt;
       search_r       <= search_nxt;
-      for (int t = 0; t < TRACKERS; t++) begin
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
         phase_r[t]   <= phase_nxt[t];
         kind_r[t]    <= kind_nxt[t];
       end
@@ -786,7 +812,7 @@ module dbl_mshr_trk
   end
 
   always_ff @(posedge i_clk) begin
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       slot_r[t]    <= slot_nxt[t];
       id_r[t]      <= id_nxt[t];
       op_r[t]      <= op_nxt[t];
@@ -805,28 +831,28 @@ module dbl_mshr_trk
 
   logic                    prepend_valid;
 
-  assign prepend_valid = i_r_valid && (kind_r[i_r_trk] == K_WR_PART);
+  assign prepend_valid = i_r_valid && (kind_r[i_r_ent] == K_WR_PART);
 
   dbl_mshr_chain u_chain (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_dec_valid       (i_dec_valid),
       .i_dec_kind        (i_dec.kind),
-      .i_dec_trk         (i_dec.trk),
+      .i_dec_ent         (i_dec.ent),
       .i_dec_slot        (i_dec.slot),
       .i_replaying       (replaying),
       .i_replay_start    (replay_start),
       .i_push_front      (push_front),
       .i_push_front_slot (push_front_slot),
       .i_prepend_valid   (prepend_valid),
-      .i_prepend_trk     (i_r_trk),
+      .i_prepend_ent     (i_r_ent),
       .i_gen             (gen_r),
       .i_err             (replay_err_r),
       .o_busy            (chain_busy),
       .o_replay_valid    (o_replay_valid),
       .i_replay_ready    (i_replay_ready),
       .o_replay_slot     (o_replay_slot),
-      .o_replay_trk      (o_replay_trk),
+      .o_replay_ent      (o_replay_ent),
       .o_replay_gen      (o_replay_gen),
       .o_replay_err      (o_replay_err)
   );
@@ -836,45 +862,45 @@ module dbl_mshr_trk
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [TRACKERS-1:0] same_addr;
+  logic [MISS_ENTRIES-1:0] same_addr;
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       same_addr[t] = active_r[t] && (addr_r[t] == i_dec.addr);
     end
   end
 
-  a_one_trk_per_addr :
+  a_one_ent_per_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec_valid && (i_dec.kind == DEC_ALLOC) |-> (same_addr == '0))
-  else $error("dbl_mshr_trk: second tracker for one address");
+  else $error("dbl_mshr_ent: second entry for one address");
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_valid && (i_dec.kind == DEC_ALLOC) |-> !active_r[i_dec.trk])
-  else $error("dbl_mshr_trk: allocation of an active tracker");
+    i_dec_valid && (i_dec.kind == DEC_ALLOC) |-> !active_r[i_dec.ent])
+  else $error("dbl_mshr_ent: allocation of an active miss entry");
 
   a_search_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(search_match))
-  else $error("dbl_mshr_trk: search matched two trackers");
+  else $error("dbl_mshr_ent: search matched two miss entries");
 
   a_merge_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_valid && (i_dec.kind == DEC_MERGE) |-> active_r[i_dec.trk])
-  else $error("dbl_mshr_trk: merge into an inactive tracker");
+    i_dec_valid && (i_dec.kind == DEC_MERGE) |-> active_r[i_dec.ent])
+  else $error("dbl_mshr_ent: merge into an inactive entry");
 
   a_replay_dec_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec_valid && (i_dec.kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY, DEC_REPLAY_SQUASH})
-    |-> active_r[i_dec.trk])
-  else $error("dbl_mshr_trk: replay decision for an inactive tracker");
+    |-> active_r[i_dec.ent])
+  else $error("dbl_mshr_ent: replay decision for an inactive entry");
 
-  // A tracker keeps its mark and resolution while it waits, however far the
+  // An entry keeps its mark and resolution while it waits, however far the
   // counts move on behind its seq
-  logic [TRACKERS-1:0] waiting;
+  logic [MISS_ENTRIES-1:0] waiting;
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
       waiting[t] = active_r[t] && (phase_r[t] == P_WAIT) && !dec_alloc[t] && !dec_primary[t];
     end
   end
@@ -882,26 +908,26 @@ module dbl_mshr_trk
   a_wait_mark_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) |-> ($past(waiting & marked) & ~marked) == '0)
-  else $error("dbl_mshr_trk: a waiting tracker lost its mark");
+  else $error("dbl_mshr_ent: a waiting entry lost its mark");
 
   a_wait_resolved_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) |-> ($past(waiting & resolved) & ~resolved) == '0)
-  else $error("dbl_mshr_trk: a waiting tracker lost its resolution");
+  else $error("dbl_mshr_ent: a waiting entry lost its resolution");
 
   // Owned entries are left out of the address dependencies, which holds only
   // while an owned entry has its owner's address
   a_owned_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wbb_new_valid && i_wbb_new_owned
-    |=> active_r[$past(i_wbb_new_trk)]
-        && (i_wbb_addr[$past(i_wbb_new_idx)] == addr_r[$past(i_wbb_new_trk)]))
-  else $error("dbl_mshr_trk: owned write-back entry of another address");
+    |=> active_r[$past(i_wbb_new_ent)]
+        && (i_wbb_addr[$past(i_wbb_new_idx)] == addr_r[$past(i_wbb_new_ent)]))
+  else $error("dbl_mshr_ent: owned write-back entry of another address");
 
   a_rbeat_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_r_valid |-> active_r[i_r_trk] && (phase_r[i_r_trk] == P_RDATA))
-  else $error("dbl_mshr_trk: read beat for a tracker not reading");
+    i_r_valid |-> active_r[i_r_ent] && (phase_r[i_r_ent] == P_RDATA))
+  else $error("dbl_mshr_ent: read beat for an entry not reading");
 
 `endif
 
