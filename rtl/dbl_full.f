@@ -22,6 +22,7 @@ rtl/dbl_mshr_wait.sv
 rtl/dbl_mshr_read.sv
 rtl/dbl_mshr_cmd.sv
 rtl/dbl_mshr_retire.sv
+rtl/dbl_mshr_step.sv
 rtl/dbl_mshr_ent.sv
 rtl/dbl_mshr_wbb.sv
 rtl/dbl_mshr.sv

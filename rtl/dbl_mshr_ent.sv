@@ -111,56 +111,17 @@ module dbl_mshr_ent
   // Types and constants
   // ---------------------------------------------------------------------------
 
-  // Kind of primary
-  typedef enum logic [2:0] {
-    K_READ_FILL = 3'd0,
-    K_READ_UNC  = 3'd1,
-    K_WR_FULL   = 3'd2,
-    K_WR_PART   = 3'd3,
-    K_WR_UNC    = 3'd4,
-    K_CI_HIT    = 3'd5,
-    K_CI_MISS   = 3'd6
-  } kind_e;
 
-  // Entry phase
-  typedef enum logic [3:0] {
-    P_IDLE     = 4'd0,
-    P_WAIT     = 4'd1,
-    P_AR       = 4'd2,
-    P_RDATA    = 4'd3,
-    P_WBALLOC  = 4'd4,
-    P_TOWB     = 4'd5,
-    P_BWAIT    = 4'd6,
-    P_RSP      = 4'd7,
-    P_CMD      = 4'd8,
-    P_REL      = 4'd9,
-    P_RELWAIT  = 4'd10,
-    P_REPLAY   = 4'd11
-  } phase_e;
+  // At least two bits set, as a tree of (any, two) pairs over a padded vector
+  localparam int unsigned TREE = 1 << ENT_W;
 
-  function automatic kind_e kind_of(input op_e op, input logic hit, input logic install,
-                                    input logic full);
-    kind_e kind;
-    if (op == OP_CLEAN_INV) begin
-      kind = hit ? K_CI_HIT : K_CI_MISS;
-    end else if (op == OP_READ) begin
-      kind = install ? K_READ_FILL : K_READ_UNC;
-    end else if (install) begin
-      kind = full ? K_WR_FULL : K_WR_PART;
-    end else begin
-      kind = K_WR_UNC;
-    end
-    return kind;
-  endfunction
-
-  // At least two bits set, as a tree of (any, two) pairs
   function automatic logic two_free(input logic [MISS_ENTRIES-1:0] req);
-    logic [MISS_ENTRIES-1:0] any;
-    logic [MISS_ENTRIES-1:0] two;
-    any = req;
+    logic [TREE-1:0] any;
+    logic [TREE-1:0] two;
+    any = TREE'(req);
     two = '0;
-    for (int level = 1; level <= TRK_W; level++) begin
-      for (int i = 0; i < (MISS_ENTRIES >> level); i++) begin
+    for (int level = 1; level <= ENT_W; level++) begin
+      for (int i = 0; i < (TREE >> level); i++) begin
         two[i] = two[2*i] || two[2*i+1] || (any[2*i] && any[2*i+1]);
         any[i] = any[2*i] || any[2*i+1];
       end
@@ -173,49 +134,24 @@ module dbl_mshr_ent
   // ---------------------------------------------------------------------------
 
   logic  [MISS_ENTRIES-1:0]    active_r;
-  logic  [MISS_ENTRIES-1:0]    active_nxt;
-  phase_e                  phase_r        [MISS_ENTRIES];
-  phase_e                  phase_nxt      [MISS_ENTRIES];
-  kind_e                   kind_r         [MISS_ENTRIES];
-  kind_e                   kind_nxt       [MISS_ENTRIES];
+  ent_phase_e                  phase_r        [MISS_ENTRIES];
+  ent_kind_e                   kind_r         [MISS_ENTRIES];
   slot_t [MISS_ENTRIES-1:0]    slot_r;
-  slot_t                   slot_nxt       [MISS_ENTRIES];
   id_t   [MISS_ENTRIES-1:0]    id_r;
-  id_t                     id_nxt         [MISS_ENTRIES];
   op_e                     op_r           [MISS_ENTRIES];
-  op_e                     op_nxt         [MISS_ENTRIES];
   addr_t [MISS_ENTRIES-1:0]    addr_r;
-  addr_t                   addr_nxt       [MISS_ENTRIES];
   part_t [MISS_ENTRIES-1:0]    part_r;
-  part_t                   part_nxt       [MISS_ENTRIES];
   fptr_t [MISS_ENTRIES-1:0]    fptr_r;
-  fptr_t                   fptr_nxt       [MISS_ENTRIES];
   seq_t  [MISS_ENTRIES-1:0]    seq_r;
-  seq_t                    seq_nxt        [MISS_ENTRIES];
   logic  [MISS_ENTRIES-1:0]    hold_r;
-  logic  [MISS_ENTRIES-1:0]    hold_nxt;
   logic  [MISS_ENTRIES-1:0][1:0] gen_r;
-  logic  [MISS_ENTRIES-1:0][1:0] gen_nxt;
   logic  [MISS_ENTRIES-1:0]    replay_err_r;
-  logic  [MISS_ENTRIES-1:0]    replay_err_nxt;
   logic  [MISS_ENTRIES-1:0]    rsp_err_r;
-  logic  [MISS_ENTRIES-1:0]    rsp_err_nxt;
   logic  [MISS_ENTRIES-1:0]    wait_err_r;
-  logic  [MISS_ENTRIES-1:0]    wait_err_nxt;
-  logic  [MISS_ENTRIES-1:0]    own_busy_r;
-  logic  [MISS_ENTRIES-1:0]    own_busy_nxt;
-  logic  [MISS_ENTRIES-1:0]    own_err_r;
-  logic  [MISS_ENTRIES-1:0]    own_err_nxt;
   wbb_t                    own_idx_r      [MISS_ENTRIES];
-  wbb_t                    own_idx_nxt    [MISS_ENTRIES];
   logic  [MISS_ENTRIES-1:0]    read_err_r;
-  logic  [MISS_ENTRIES-1:0]    read_err_nxt;
   logic  [MISS_ENTRIES-1:0]    beat_r;
-  logic  [MISS_ENTRIES-1:0]    beat_nxt;
   logic  [MISS_ENTRIES-1:0]    victim_wait_r;
-  logic  [MISS_ENTRIES-1:0]    victim_wait_nxt;
-  wbb_t                    victim_idx_r   [MISS_ENTRIES];
-  wbb_t                    victim_idx_nxt [MISS_ENTRIES];
 
   // Shared
   search_t                 search_r;
@@ -228,7 +164,6 @@ module dbl_mshr_ent
   logic  [MISS_ENTRIES-1:0]    dec_hit;
   logic  [MISS_ENTRIES-1:0]    dec_alloc;
   logic  [MISS_ENTRIES-1:0]    dec_primary;
-  kind_e                   dec_kind;
   logic                    dec_hold;
 
   always_comb begin
@@ -237,7 +172,6 @@ module dbl_mshr_ent
       dec_alloc[t]   = dec_hit[t] && (i_dec.kind == DEC_ALLOC);
       dec_primary[t] = dec_hit[t] && (i_dec.kind == DEC_REPLAY_PRIMARY);
     end
-    dec_kind = kind_of(i_dec.op, i_dec.hit, i_dec.install, i_dec.full);
     dec_hold = i_dec.install || ((i_dec.op == OP_CLEAN_INV) && i_dec.hit);
   end
 
@@ -536,294 +470,80 @@ module dbl_mshr_ent
       .o_ent_free_part  (o_ent_free_part)
   );
 
-  always_comb begin
-    logic last_beat;
-    logic entry_err;
-
-    last_beat       = 1'b0;
-    entry_err       = 1'b0;
-    push_front_slot = slot_r[i_r_ent];
-
-    for (int t = 0; t < MISS_ENTRIES; t++) begin
-      active_nxt[t]       = active_r[t];
-      phase_nxt[t]        = phase_r[t];
-      kind_nxt[t]         = kind_r[t];
-      slot_nxt[t]         = slot_r[t];
-      id_nxt[t]           = id_r[t];
-      op_nxt[t]           = op_r[t];
-      addr_nxt[t]         = addr_r[t];
-      part_nxt[t]         = part_r[t];
-      fptr_nxt[t]         = fptr_r[t];
-      seq_nxt[t]          = seq_r[t];
-      hold_nxt[t]         = hold_r[t];
-      gen_nxt[t]          = gen_r[t];
-      replay_err_nxt[t]   = replay_err_r[t];
-      rsp_err_nxt[t]      = rsp_err_r[t];
-      wait_err_nxt[t]     = wait_err_r[t];
-      own_busy_nxt[t]     = own_busy_r[t];
-      own_err_nxt[t]      = own_err_r[t];
-      own_idx_nxt[t]      = own_idx_r[t];
-      read_err_nxt[t]     = read_err_r[t];
-      beat_nxt[t]         = beat_r[t];
-      victim_wait_nxt[t]  = victim_wait_r[t];
-      victim_idx_nxt[t]   = victim_idx_r[t];
-      replay_start[t]     = 1'b0;
-      push_front[t]       = 1'b0;
-      entry_err           = 1'b0;
-
-      // Write-back waits
-      if (wbb_err[t] && (phase_r[t] == P_WAIT)) begin
-        wait_err_nxt[t] = 1'b1;
-      end
-
-      if (i_wbb_done_valid && i_wbb_done_owned && (i_wbb_done_ent == ent_t'(t))) begin
-        own_busy_nxt[t] = 1'b0;
-        own_err_nxt[t]  = own_err_r[t] || i_wbb_done_err;
-      end
-
-      // New primary
-      if (dec_alloc[t] || dec_primary[t]) begin
-        active_nxt[t]     = 1'b1;
-        phase_nxt[t]      = P_WAIT;
-        kind_nxt[t]       = dec_kind;
-        slot_nxt[t]       = i_dec.slot;
-        id_nxt[t]         = i_dec.id;
-        op_nxt[t]         = i_dec.op;
-        addr_nxt[t]       = i_dec.addr;
-        fptr_nxt[t]       = i_dec.fptr;
-        seq_nxt[t]        = i_dec.seq;
-        hold_nxt[t]       = dec_hold;
-        replay_err_nxt[t] = 1'b0;
-        rsp_err_nxt[t]    = 1'b0;
-        wait_err_nxt[t]   = 1'b0;
-        own_busy_nxt[t]   = 1'b0;
-        own_err_nxt[t]    = 1'b0;
-        read_err_nxt[t]   = 1'b0;
-        beat_nxt[t]       = 1'b0;
-        victim_wait_nxt[t] = 1'b0;
-      end
-
-      // A fill must not overtake the DC_VICTIM of its own entry, so a read
-      // waits until the victim's WBB entry holds its data.
-      if (victim_wait_r[t]
-          && (i_wbb_filled[victim_idx_r[t]] || !i_wbb_busy[victim_idx_r[t]])) begin
-        victim_wait_nxt[t] = 1'b0;
-      end
-      if (i_wbb_new_valid && !i_wbb_new_owned && (i_wbb_new_ent == ent_t'(t))) begin
-        victim_wait_nxt[t] = 1'b1;
-        victim_idx_nxt[t]  = i_wbb_new_idx;
-      end
-
-      if (dec_alloc[t]) begin
-        part_nxt[t] = i_dec.part;
-        gen_nxt[t]  = '0;
-      end
-
-      if (dec_primary[t]) begin
-        gen_nxt[t] = gen_r[t] + 2'd1;
-      end
-
-      // The install engine takes an owned entry after the decision, so the
-      // set wins over the clear above.
-      if (i_wbb_new_valid && i_wbb_new_owned && (i_wbb_new_ent == ent_t'(t))) begin
-        own_busy_nxt[t] = 1'b1;
-        own_idx_nxt[t]  = i_wbb_new_idx;
-      end
-
-      // Phase steps
-      case (phase_r[t])
-        P_WAIT: begin
-          if (!dec_primary[t]) begin
-            case (kind_r[t])
-              K_WR_FULL: begin
-                if (marked[t]) begin
-                  replay_start[t] = 1'b1;
-                end
-              end
-              K_CI_HIT: begin
-                if (marked[t] && !own_busy_r[t]) begin
-                  phase_nxt[t]   = P_RSP;
-                  rsp_err_nxt[t] = own_err_r[t];
-                end
-              end
-              K_CI_MISS: begin
-                if (resolved[t] && wbb_clear[t]) begin
-                  phase_nxt[t]   = P_RSP;
-                  rsp_err_nxt[t] = wait_err_r[t];
-                end
-              end
-              K_WR_UNC: begin
-                if (resolved[t] && wbb_clear[t]) begin
-                  phase_nxt[t]   = wait_err_r[t] ? P_RSP : P_WBALLOC;
-                  rsp_err_nxt[t] = wait_err_r[t];
-                end
-              end
-              default: begin
-                if (read_go[t] && ar_load && (ar_pick == ent_t'(t))) begin
-                  phase_nxt[t] = P_RDATA;
-                  beat_nxt[t]  = 1'b0;
-                end else if (resolved[t] && wbb_clear[t] && !victim_wait_r[t]) begin
-                  phase_nxt[t]   = wait_err_r[t] ? P_RSP : P_AR;
-                  rsp_err_nxt[t] = wait_err_r[t];
-                end
-              end
-            endcase
-          end
-        end
-
-        P_AR: begin
-          if (ar_load && (ar_pick == ent_t'(t))) begin
-            phase_nxt[t] = P_RDATA;
-            beat_nxt[t]  = 1'b0;
-          end
-        end
-
-        P_RDATA: begin
-          if (r_take && (i_r_ent == ent_t'(t))) begin
-            last_beat       = beat_r[t];
-            beat_nxt[t]     = !beat_r[t];
-            read_err_nxt[t] = r_err_any;
-            if (last_beat) begin
-              entry_err = r_err_any;
-              if (r_err_any && hold_r[t]) begin
-                phase_nxt[t] = P_REL;
-              end else begin
-                replay_start[t] = 1'b1;
-              end
-              replay_err_nxt[t] = r_err_any;
-              push_front[t]     = (kind_r[t] == K_WR_PART);
-            end
-          end
-        end
-
-        P_WBALLOC: begin
-          if (i_wbb_req_grant && (wbb_pick == ent_t'(t))) begin
-            phase_nxt[t]    = P_TOWB;
-            own_busy_nxt[t] = 1'b1;
-            own_idx_nxt[t]  = i_wbb_req_idx;
-          end
-        end
-
-        P_BWAIT: begin
-          if (!own_busy_r[t]) begin
-            phase_nxt[t]   = P_RSP;
-            rsp_err_nxt[t] = own_err_r[t];
-          end
-        end
-
-        P_TOWB, P_RSP: begin
-          if (cmd_load && (cmd_pick == ent_t'(t))) begin
-            phase_nxt[t] = P_CMD;
-          end
-        end
-
-        P_CMD: begin
-          if (cmd_take && (cmd_ent_r == ent_t'(t))) begin
-            if (cmd_to_wb) begin
-              phase_nxt[t] = P_BWAIT;
-            end else if (rsp_err_r[t] && hold_r[t] && (kind_r[t] != K_CI_HIT)) begin
-              phase_nxt[t]      = P_REL;
-              replay_err_nxt[t] = 1'b1;
-            end else begin
-              replay_start[t]   = 1'b1;
-              replay_err_nxt[t] = rsp_err_r[t];
-            end
-          end
-        end
-
-        P_REL: begin
-          if (rel_load && (rel_pick == ent_t'(t))) begin
-            phase_nxt[t] = P_RELWAIT;
-          end
-        end
-
-        P_RELWAIT: begin
-          if (i_rel_done && (rel_ent_r == ent_t'(t))) begin
-            hold_nxt[t]     = 1'b0;
-            replay_start[t] = 1'b1;
-          end
-        end
-
-        default: begin
-        end
-      endcase
-
-      if (replay_start[t]) begin
-        phase_nxt[t] = P_REPLAY;
-      end
-
-      if (dec_primary[t]) begin
-        phase_nxt[t] = P_WAIT;
-      end
-
-      if (entry_err) begin
-        replay_err_nxt[t] = 1'b1;
-      end
-
-      // Retirement
-      if (retire_any && (retire_ent == ent_t'(t))) begin
-        active_nxt[t] = 1'b0;
-        phase_nxt[t]  = P_IDLE;
-        hold_nxt[t]   = 1'b0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Registers
-  // ---------------------------------------------------------------------------
+  dbl_mshr_step u_step (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_dec_valid       (i_dec_valid),
+      .i_dec             (i_dec),
+      .i_dec_alloc       (dec_alloc),
+      .i_dec_primary     (dec_primary),
+      .i_marked          (marked),
+      .i_resolved        (resolved),
+      .i_wbb_clear       (wbb_clear),
+      .i_wbb_err         (wbb_err),
+      .i_wbb_busy        (i_wbb_busy),
+      .i_wbb_filled      (i_wbb_filled),
+      .i_wbb_new_valid   (i_wbb_new_valid),
+      .i_wbb_new_idx     (i_wbb_new_idx),
+      .i_wbb_new_owned   (i_wbb_new_owned),
+      .i_wbb_new_ent     (i_wbb_new_ent),
+      .i_wbb_done_valid  (i_wbb_done_valid),
+      .i_wbb_done_err    (i_wbb_done_err),
+      .i_wbb_done_owned  (i_wbb_done_owned),
+      .i_wbb_done_ent    (i_wbb_done_ent),
+      .i_wbb_req_grant   (i_wbb_req_grant),
+      .i_wbb_req_idx     (i_wbb_req_idx),
+      .i_wbb_pick        (wbb_pick),
+      .i_read_go         (read_go),
+      .i_ar_load         (ar_load),
+      .i_ar_pick         (ar_pick),
+      .i_r_take          (r_take),
+      .i_r_ent           (i_r_ent),
+      .i_r_err           (r_err_any),
+      .i_cmd_load        (cmd_load),
+      .i_cmd_pick        (cmd_pick),
+      .i_cmd_take        (cmd_take),
+      .i_cmd_ent         (cmd_ent_r),
+      .i_cmd_to_wb       (cmd_to_wb),
+      .i_rel_load        (rel_load),
+      .i_rel_pick        (rel_pick),
+      .i_rel_ent         (rel_ent_r),
+      .i_rel_done        (i_rel_done),
+      .i_retire_valid    (retire_any),
+      .i_retire_ent      (retire_ent),
+      .o_replay_start    (replay_start),
+      .o_push_front      (push_front),
+      .o_push_front_slot (push_front_slot),
+      .o_active          (active_r),
+      .o_phase           (phase_r),
+      .o_kind            (kind_r),
+      .o_slot            (slot_r),
+      .o_id              (id_r),
+      .o_op              (op_r),
+      .o_addr            (addr_r),
+      .o_part            (part_r),
+      .o_fptr            (fptr_r),
+      .o_seq             (seq_r),
+      .o_hold            (hold_r),
+      .o_gen             (gen_r),
+      .o_replay_err      (replay_err_r),
+      .o_rsp_err         (rsp_err_r),
+      .o_wait_err        (wait_err_r),
+      .o_own_idx         (own_idx_r),
+      .o_read_err        (read_err_r),
+      .o_beat            (beat_r),
+      .o_victim_wait     (victim_wait_r)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r       <= '0;
-      hold_r         <= '0;
-      replay_err_r   <= '0;
-      rsp_err_r      <= '0;
-      wait_err_r     <= '0;
-      own_busy_r     <= '0;
-      own_err_r      <= '0;
-      read_err_r     <= '0;
-      beat_r         <= '0;
-      victim_wait_r  <= '0;
-      gen_r          <= '0;
-      search_r       <= '0;
-      for (int t = 0; t < MISS_ENTRIES; t++) begin
-        phase_r[t]   <= P_IDLE;
-        kind_r[t]    <= K_READ_FILL;
-      end
+      search_r <= '0;
     end else begin
-      active_r       <= active_nxt;
-      hold_r         <= hold_nxt;
-      replay_err_r   <= replay_err_nxt;
-      rsp_err_r      <= rsp_err_nxt;
-      wait_err_r     <= wait_err_nxt;
-      own_busy_r     <= own_busy_nxt;
-      own_err_r      <= own_err_nxt;
-      read_err_r     <= read_err_nxt;
-      beat_r         <= beat_nxt;
-      victim_wait_r  <= victim_wait_nxt;
-      gen_r          <= gen_nxt;
-      search_r       <= search_nxt;
-      for (int t = 0; t < MISS_ENTRIES; t++) begin
-        phase_r[t]   <= phase_nxt[t];
-        kind_r[t]    <= kind_nxt[t];
-      end
+      search_r <= search_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int t = 0; t < MISS_ENTRIES; t++) begin
-      slot_r[t]    <= slot_nxt[t];
-      id_r[t]      <= id_nxt[t];
-      op_r[t]      <= op_nxt[t];
-      addr_r[t]    <= addr_nxt[t];
-      part_r[t]    <= part_nxt[t];
-      fptr_r[t]    <= fptr_nxt[t];
-      seq_r[t]     <= seq_nxt[t];
-      own_idx_r[t] <= own_idx_nxt[t];
-      victim_idx_r[t] <= victim_idx_nxt[t];
-    end
-  end
+
 
   // ---------------------------------------------------------------------------
   // Chains and replays

@@ -214,6 +214,37 @@ package dbl_pkg;
   } search_t;
 
   // ---------------------------------------------------------------------------
+  // Miss-entry kinds and phases
+  // ---------------------------------------------------------------------------
+
+  // Kind of primary
+  typedef enum logic [2:0] {
+    K_READ_FILL = 3'd0,
+    K_READ_UNC  = 3'd1,
+    K_WR_FULL   = 3'd2,
+    K_WR_PART   = 3'd3,
+    K_WR_UNC    = 3'd4,
+    K_CI_HIT    = 3'd5,
+    K_CI_MISS   = 3'd6
+  } ent_kind_e;
+
+  // Entry phase
+  typedef enum logic [3:0] {
+    P_IDLE     = 4'd0,
+    P_WAIT     = 4'd1,
+    P_AR       = 4'd2,
+    P_RDATA    = 4'd3,
+    P_WBALLOC  = 4'd4,
+    P_TOWB     = 4'd5,
+    P_BWAIT    = 4'd6,
+    P_RSP      = 4'd7,
+    P_CMD      = 4'd8,
+    P_REL      = 4'd9,
+    P_RELWAIT  = 4'd10,
+    P_REPLAY   = 4'd11
+  } ent_phase_e;
+
+  // ---------------------------------------------------------------------------
   // Commands to the replacement unit
   // ---------------------------------------------------------------------------
 
