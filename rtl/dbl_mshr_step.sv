@@ -487,4 +487,22 @@ module dbl_mshr_step
   assign o_beat         = beat_r;
   assign o_victim_wait  = victim_wait_r;
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // A primary answered with an error never retires holding the entry it
+  // installed, whether the fill or a write-back it waited on failed.
+  a_err_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_retire_valid |-> !(hold_r[i_retire_ent] && (kind_r[i_retire_ent] != K_CI_HIT)
+                         && (rsp_err_r[i_retire_ent] || read_err_r[i_retire_ent])))
+  else $error("dbl_mshr_step: entry retired holding a failed install");
+
+  a_replay_start_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(push_front))
+  else $error("dbl_mshr_step: two entries pushed a slot in one cycle");
+`endif
+
 endmodule

@@ -1387,6 +1387,7 @@ module tb_mshr;
 
   // Read errors, write-back errors and uncached write errors
   task automatic test_errors();
+    int released;
     do_reset();
     ready_pct  = 100;
     mark_delay = 2;
@@ -1428,6 +1429,27 @@ module tb_mshr;
     drain("write-back error");
     if (wr_err_count != 2 || mem_error_count != 4) begin
       fail($sformatf("%0d write errors and %0d error events", wr_err_count, mem_error_count));
+    end
+
+
+    // Another domain's dirty copy of 604 is evicted and its write-back
+    // fails. A read of 604 that installed and waits for that write is
+    // answered MEM_ERR, and its tag and data entry are released like a
+    // failed fill.
+    wr_err_addr_set[42'h604] = 1'b1;
+    issue(OP_WRITE, 42'h604, 8'd2, 1'b1, RSP_OKAY, 1'b0);
+    drain("dirty copy");
+    for (int i = 0; i < CACHE_ENTRIES && victim_ptr != find_line(42'h604, 8'd2); i++) begin
+      issue(OP_READ, 42'h610 + addr_t'(i), 8'd0, 1'b0, RSP_OKAY, 1'b0);
+      drain("victim walk");
+    end
+    released = releases;
+    issue(OP_READ, 42'h620, 8'd0, 1'b0, RSP_OKAY, 1'b0);
+    issue(OP_READ, 42'h604, 8'd1, 1'b0, RSP_MEM_ERR, 1'b0);
+    drain("write-back error under an installed read");
+    if (releases != released + 1) begin
+      fail($sformatf("installed read on a failed write-back: %0d entries released, expected 1",
+                     releases - released));
     end
   endtask
 
