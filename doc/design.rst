@@ -628,15 +628,33 @@ The response buffer holds ``RSP_ROOM`` beats, which is the room admission
 reserves, so no producer waits for the response port. ``o_rsp_done`` names the
 slot and beat count when the last beat of a response leaves the port.
 
-7. Trackers
-===========
+7. Miss Entries and Trackers
+============================
 
 7.1 State
 ---------
 
-A tracker holds the primary's slot, id, opcode, address, domain, partition,
-the held entry (if it installed), the install ``seq`` and a chain of waiting
-slots in arrival order. At most one active tracker has a given address.
+``dbl_mshr`` holds ``MISS_ENTRIES`` miss entries (40, or 6 at the formal size)
+and ``TRACKERS`` trackers (32, or 4). A miss entry holds the primary's slot,
+id, opcode, address, partition, the held data entry (if it installed), the
+install ``seq`` and a chain of waiting slots in arrival order. At most one
+active miss entry has a given address. A tracker holds only the miss entry
+it is bound to and that entry's partition. Its index is the ARID.
+
+The entries are split over the modules in the table below.
+
+======================  ======================================================
+Module                  Contents
+======================  ======================================================
+``dbl_mshr_ent``        Search, free entry, entry locks, memory-action
+                        arbitration, connection of the modules below
+``dbl_mshr_step``       Entry registers and phase steps
+``dbl_mshr_wait``       Install marks, resolved victims, write-back waits
+``dbl_mshr_read``       Tracker binding, read address, read beats
+``dbl_mshr_cmd``        Data store commands, releases, WBB requests
+``dbl_mshr_chain``      Waiter chains and replay issue
+``dbl_mshr_retire``     Entry retirement and the entry free pulse
+======================  ======================================================
 
 7.2 Search
 ----------
@@ -647,45 +665,67 @@ and the answer reflects every ``i_dec`` presented up to and including cycle
 ``c``. The decision stage covers the one decision fired in cycle ``c`` by
 comparing with it (an allocation for the same address turns the next
 decision into a merge, and a ``DEC_REPLAY_PRIMARY`` squashes the next replay
-of that tracker). The search matches active trackers by address alone and
-skips the searching replay's own tracker.
+of that entry). The search matches active miss entries by address alone and
+skips the searching replay's own entry.
 
-``o_alloc_ok``, ``o_alloc_trk``, ``o_lock_valid`` and ``o_lock_fptr`` include
+``o_alloc_ok``, ``o_alloc_ent``, ``o_lock_valid`` and ``o_lock_fptr`` include
 the effect of the ``i_dec`` presented in the same cycle, so two decisions in a
-row never take the same tracker or draw the same entry. A tracker retires at
-the end of cycle ``R`` only when no search matched it in cycles ``R - 1`` and
-``R`` and its bit of ``i_search_pin`` is clear in cycle ``R``. The tag stage
-sets that bit for every tracker matched by the search of an operation that is
-still on its way to a decision, so every ``DEC_MERGE`` names an active
-tracker. For a replay it sets ``squash`` when the
-tracker no longer expects that replay (its ``gen`` is stale because a sibling
-replay became primary).
+row never take the same entry or draw the same data entry. An entry retires
+at the end of cycle ``R`` only when no search matched it in cycles ``R - 1``
+and ``R`` and its bit of ``i_search_pin`` is clear in cycle ``R``. The tag
+stage sets that bit for every entry matched by the search of an operation
+that is still on its way to a decision, so every ``DEC_MERGE`` names an
+active entry. For a replay it sets ``squash`` when the entry no longer
+expects that replay (its ``gen`` is stale because a sibling replay became
+primary).
 
 7.3 Memory actions
 ------------------
 
-A tracker acts on memory only when every install and invalidation up to its own
-``seq`` has been resolved (``i_resolved_seq`` compared modulo 2^``SEQ_W``) and
-no WBB entry holds its address. The modulo compare is exact only while fewer
-than 2^(``SEQ_W`` - 1) installs and invalidations follow the tracker's ``seq``,
-and a tracker can wait longer than that, for example a Clean-Invalidate hit on
-a dirty line whose write-back queues behind others. Each tracker therefore
-keeps its resolved and marked flags once they are set, until it takes a new
-``seq`` at an allocation or a ``DEC_REPLAY_PRIMARY``. Its action is the AR for
-an installing or uncached Read or partial Write, ``DC_POOL_TO_WB`` into a WBB
-entry it owns for an uncached Write or Stash, or the response for a
-Clean-Invalidate miss. An installing read also waits until the WBB entry of its
-own dirty victim holds the victim's data, because the fill is written as it
-arrives and ``o_axi_rready`` must not wait for the data store's commands.
+A miss entry acts on memory only when every install and invalidation up to
+its own ``seq`` has been resolved (``i_resolved_seq`` compared modulo
+2^``SEQ_W``) and no WBB entry holds its address. The modulo compare is exact
+only while fewer than 2^(``SEQ_W`` - 1) installs and invalidations follow the
+entry's ``seq``, and an entry can wait longer than that, for example a
+Clean-Invalidate hit on a dirty line whose write-back queues behind others.
+Each entry therefore keeps its resolved and marked flags once they are set,
+until it takes a new ``seq`` at an allocation or a ``DEC_REPLAY_PRIMARY``.
+Its action is a read for an installing or uncached Read or partial Write,
+``DC_POOL_TO_WB`` into a WBB entry it owns for an uncached Write or Stash, or
+the response for a Clean-Invalidate miss. An installing read also waits until
+the WBB entry of its own dirty victim holds the victim's data, because the
+fill is written as it arrives and ``o_axi_rready`` must not wait for the data
+store's commands.
 
-The tracker's own install is included because its victim can be another
+The entry's own install is included because its victim can be another
 domain's dirty copy of the same line. Once that victim is resolved its
 address is in the WBB, and the read is issued after the write-back.
 
+A read binds a tracker when its address is loaded into the AR register. The
+miss entries that may read form a wait set, and the oldest entry whose
+partition passes the tracker quota below takes the lowest free tracker. An
+age matrix orders the set. An entry entering the set is younger than every
+entry already in it, and entries entering in the same cycle are ordered by
+index. An entry whose waits are met in the cycle after its decision loads its
+address in that cycle, so its AR is valid two cycles after the decision. The
+tracker is freed in the cycle its last R beat is taken, whatever the
+response, and the next load can bind it in the following cycle.
+
+Partition ``p`` may bind a tracker while its bound trackers ``T[p]`` are
+below ``MAX[p]``, at least one tracker is free, and either ``T[p] < MIN[p]``
+or the free trackers exceed the sum over all partitions of
+``max(MIN[q] - T[q], 0)``. The test is registered. It misses at most the
+binds and frees of the previous cycle, so after a bind the stricter test is
+used, which assumes that the bind was of the same partition and came from the
+shared trackers. A free only loosens the test.
+
+Read beats are registered at the port together with the miss entry bound to
+their ARID, so the entry lookup and the fill address start from registers.
+
 A WBB entry issues its AW only when its data is complete, no older WBB entry
-holds the same address and no tracker of that address has a read in flight or
-presented. The last condition covers a write-back that a younger install
-queues while the read waits for its AR handshake or its data.
+holds the same address and no miss entry of that address has a read in
+flight or presented. The last condition covers a write-back that a younger
+install queues while the read waits for its AR handshake or its data.
 
 The marks (``i_mark_seq``) remain in use where the tag writes of an install
 must be visible or its data commands finished:
@@ -698,92 +738,83 @@ must be visible or its data commands finished:
 7.4 Replay and retirement
 -------------------------
 
-A read miss holds its tracker from its decision to its last R beat. A Read
-primary (installing or uncached) whose tracker has no waiters retires at the
-end of the cycle in which ``dbl_data`` takes its last R beat. Its chain must
-be empty, no replay of it may be in flight, no decision may name it in that
-cycle, and the search rule of section 7.2 applies. The install engine wrote
-the tag before the read was issued, and the fill completes in the data store
-in the same cycle, so the entry lock drops with the retirement. A read whose
-last beat carries an error on an installed entry keeps its tracker to release
-the entry.
+A Read primary (installing or uncached) whose entry has no waiters retires at
+the end of the cycle in which ``dbl_data`` takes its last R beat. Its chain
+must be empty, no replay of it may be in flight, no decision may name it in
+that cycle, and the search rule of section 7.2 applies. The install engine
+wrote the tag before the read was issued, and the fill completes in the data
+store in the same cycle, so the entry lock drops with the retirement. A read
+whose last beat carries an error on an installed entry keeps its miss entry
+to release the data entry.
 
-Every other tracker follows the rule below. When the primary has answered (a
+Every other entry follows the rule below. When the primary has answered (a
 read's forwarded beats taken by ``dbl_data``, a partial write's fill written),
 waiters replay in chain order through admission. A partial-write primary
 replays its own slot first, so it never retires with its last R beat. A
 replay that returns ``DEC_REPLAY_DONE`` leaves the chain.
-``DEC_REPLAY_PRIMARY`` makes the replay the new primary, bumps the tracker's
+``DEC_REPLAY_PRIMARY`` makes the replay the new primary, bumps the entry's
 ``gen`` and restarts the chain after it, so later replays in flight return
-``DEC_REPLAY_SQUASH`` and stay in the chain. A tracker retires when its
+``DEC_REPLAY_SQUASH`` and stay in the chain. An entry retires when its
 primary is done and its chain is empty.
 
-A retiring tracker pulses ``o_trk_free_valid`` in the next cycle with the
-partition it was charged to. At most one tracker retires in a cycle. A read
+A retiring entry pulses ``o_ent_free_valid`` in the next cycle with the
+partition it was charged to. At most one entry retires in a cycle. A read
 retiring with its last beat goes first, and the other candidates wait.
 
-On a read error the tracker asks for a release of its entry, answers the
+On a read error the entry asks for a release of its data entry, answers the
 primary MEM_ERR through ``rbeat`` forwarding, and replays its waiters with
-``err``.
+``err``. A primary that installed and then waited on a WBB entry whose write
+is answered with an error is failed the same way: it answers MEM_ERR, its tag
+and data entry are released before its waiters replay with ``err``, and an
+assertion (``a_err_released``) checks that no entry retires holding a failed
+install.
 
-8. Tracker Budget
-=================
+8. Miss Budget
+==============
 
-At the port rate of 0.5 lines per cycle, 32 trackers allow each read miss to
-hold its credit for at most 64 cycles. The figures below were measured on the
-full-size build with Verilator 5.052 by ``miss_stream`` (seed 1), which sends
-2,000 reads of random addresses from four domains of partition 0 to memory that
-returns the first R beat 60 cycles after the AR. The tracker monitor
-(``dv/tb/dbl_trk_mon.sv``) counts the read misses decided between the 100th
-and the 1,900th response. A free pulse names only its partition, so the
-monitor matches it to the oldest read of that partition whose last R beat has
-passed.
+At the port rate of 0.5 lines per cycle, 32 trackers allow each read to hold
+its tracker for at most 64 cycles, and 40 miss entries allow each read miss
+to hold its entry for at most 80 cycles. The figures below were measured on
+the layout build with Verilator 5.052 by ``t5_miss_budget`` (seed 1), which
+sends random read misses with clean victims from four domains to memory that
+returns the first R beat 60 cycles after the AR. The monitor
+(``dv/tb/dbl_trk_mon.sv``) counts the read misses decided in the steady-state
+window. In this run admission still granted at most ``TRACKERS`` entry
+credits, so no more than 32 miss entries were in use.
 
-The table below gives the life of a read-miss tracker, phase by phase, in
-cycles, for the design before and after two changes: memory actions that
-start on resolved victims instead of marks (section 7.3), and a read tracker
-without waiters that retires with its last R beat (section 7.4). The second
-column was measured with the single-stage tag decision, the third with the
-two-stage decision of section 4, which adds one cycle to the front.
+The table below gives the life of a read miss, phase by phase, in cycles.
 
-===================================  ==============  ==============
-Phase                                Before (mean)   Now (mean)
-===================================  ==============  ==============
-Admission grant to decision          4.9             5.9
-Decision to AR handshake             9.0             5.0
-AR handshake to last R beat          62.4            62.4
-Last R beat to free pulse            3.0             2.0
-Admission grant to free pulse        79.3            75.3
-Free pulse to next allocation        5.7             7.0
-===================================  ==============  ==============
+===================================  ========  ========
+Phase                                Mean      Maximum
+===================================  ========  ========
+Admission grant to decision          6.8       15
+Decision to AR handshake             4.1       6
+AR handshake to last R beat          63.2      68
+Last R beat to entry free pulse      2.0       2
+Admission grant to entry free pulse  76.0      83
+Entry free pulse to next allocation  7.5
+Tracker last R beat to next AR       10.3
+===================================  ========  ========
 
-The credit is held from the admission grant to the free pulse, 75.3 cycles on
-average, of which 13 cycles are spent outside the memory round trip. With
-30.7 credits and trackers held on average (28.3 trackers active), the stream
-carries 0.408 lines per cycle. The AR still waits five cycles after the
-decision, because it also waits for the read's own victim to be resolved and,
-for a dirty victim, for its data to be in the write-back buffer. About 13
-cycles of every life are spent in the front pipeline and in the credit
-return, which charging trackers at the decision would remove.
+The tracker is held for 62.8 cycles on average, within the 64 that the port
+rate allows, and 25.5 trackers were bound on average (31 at most). The entry
+life of 76.0 cycles stays under the 80 that 40 entries allow. The stream
+carried 0.404 lines per cycle, because 30.7 entry credits were held on
+average against the 32 that admission granted. The rate therefore follows
+the credit count until admission grants all 40 entries.
 
-The table below gives the use of the tag pipeline in the same window, as a
-share of cycles, for the current design. A maintenance cycle is one in which
-either maintenance port is valid.
-
-==============================================  =====
-Use                                             Share
-==============================================  =====
-Decisions                                       0.408
-Maintenance                                     0.413
-Index stage held by the tag stage               0.197
-==============================================  =====
+An installing read waits four cycles from its decision to its AR handshake,
+not two, because it waits until its own victim is resolved, and for a dirty
+victim until the victim's data is in the WBB. Without that wait a fill from a
+memory faster than the install engine could overwrite the victim before its
+read-out. An uncached read, whose victims are all older, loads its address
+in the cycle after its decision.
 
 The all-dirty stream (``dirty_miss_stream``, seed 1, layout build, full-line
-writes with 60 cycles of write latency) holds a write-back entry for 72
-cycles: 7 from its allocation to the AW handshake and 65 from the AW to the B
-handshake. It keeps 12.0 of the 16 entries busy on average and carries 0.167
-lines per cycle. In that run the index stage holds a request that the tag
-stage does not take in 83% of cycles.
+writes with 60 cycles of write latency) was measured before miss entries at
+0.167 lines per cycle, holding a write-back entry for 72 cycles: 7 from its
+allocation to the AW handshake and 65 from the AW to the B handshake. It was
+not measured again with miss entries.
 
 9. Unit Details
 ===============
@@ -912,22 +943,28 @@ the staging queue, because an internal operation holds no response room. Its
 slot waits in a vector and is reported on ``o_rsp_done`` with zero beats in
 the next cycle without a port completion, lowest slot first.
 
-9.6 Trackers
-------------
+9.6 Miss entries and trackers
+-----------------------------
 
-A tracker holds an entry while it is active and installed it, or while it
+An entry holds a data entry while it is active and installed it, or while it
 serves a Clean-Invalidate hit. After ``DEC_REPLAY_PRIMARY`` the lock moves to
 the new entry, and no new replay is issued until the squashed ones have
 returned. A partial-write primary replays its own slot first, from the head of
 its chain. The link of that slot is written in every cycle in which one of its
 read beats is presented, before the data store takes the beat, so the beat
 handshake does not reach the link array. Waiters replay with ``err`` whenever
-the primary was answered MEM_ERR, and an installed entry is released before
-they replay. An uncached write takes a WBB entry only in a cycle without an
-install-engine allocation. A tracker counts only victim entries of its address
-as dependencies and compares them with the install engine's allocation address.
-An owned entry always has its owner's address, no other tracker of that address
-is active while it is busy, and its owner waits for it through its own flag.
+the primary was answered MEM_ERR, and an installed data entry is released
+before they replay. An uncached write takes a WBB entry only in a cycle
+without an install-engine allocation. An entry counts only victim entries of
+its address as dependencies and compares them with the install engine's
+allocation address. An owned WBB entry always has its owner's address, no
+other miss entry of that address is active while it is busy, and its owner
+waits for it through its own flag.
+
+The tracker quota counts bound trackers per partition in registers
+(``held_r``) beside a free count, and the registered quota test is computed
+from them with the sum of unused minimums. The free-entry search for the
+decision is a tree over ``MISS_ENTRIES`` padded to a power of two.
 
 9.7 Registers and region walker
 -------------------------------
