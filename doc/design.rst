@@ -811,10 +811,14 @@ read-out. An uncached read, whose victims are all older, loads its address
 in the cycle after its decision.
 
 The all-dirty stream (``dirty_miss_stream``, seed 1, layout build, full-line
-writes with 60 cycles of write latency) was measured before miss entries at
-0.167 lines per cycle, holding a write-back entry for 72 cycles: 7 from its
-allocation to the AW handshake and 65 from the AW to the B handshake. It was
-not measured again with miss entries.
+writes with 60 cycles of write latency) carries 0.167 lines per cycle and
+holds a write-back entry for 72 cycles: 7 from its allocation to the AW
+handshake and 65 from the AW to the B handshake. It keeps 12.0 of the 16
+entries busy on average, and the index stage holds a request that the tag
+stage does not take in 83% of cycles, because the install engine still waits
+for a free WBB entry while it holds the tag pipeline. In ``t3_wbb_wait_bound``
+(seed 1, layout build) the longest wait of a miss for a WBB entry was 260
+cycles, and the median 256.
 
 9. Unit Details
 ===============
