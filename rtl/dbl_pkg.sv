@@ -43,8 +43,9 @@ package dbl_pkg;
   localparam int unsigned BANKS       = 4;
   localparam int unsigned LINE_BEATS  = 2;
 
-  // Response room in beats: two per miss entry plus the hit pipeline
-  localparam int unsigned RSP_ROOM    = 2 * MISS_ENTRIES + 32;
+  // Response room in beats: two per tracker plus the hit pipeline. It covers
+  // the miss entries while admission grants no more than TRACKERS of them.
+  localparam int unsigned RSP_ROOM    = 2 * TRACKERS + 32;
 
   // ---------------------------------------------------------------------------
   // Widths
