@@ -714,10 +714,14 @@ response, and the next load can bind it in the following cycle.
 Partition ``p`` may bind a tracker while its bound trackers ``T[p]`` are
 below ``MAX[p]``, at least one tracker is free, and either ``T[p] < MIN[p]``
 or the free trackers exceed the sum over all partitions of
-``max(MIN[q] - T[q], 0)``. The test is registered. It misses at most the
-binds and frees of the previous cycle, so after a bind the stricter test is
-used, which assumes that the bind was of the same partition and came from the
-shared trackers. A free only loosens the test.
+``max(MIN[q] - T[q], 0)``. The test is registered, so it misses the bind and
+the frees of the previous cycle. Beside it three corrected tests are
+registered: one for the partition that binds, and one for every other
+partition after a bind from below and from above the binding partition's
+minimum. After a bind the registered partition of that bind selects among
+them, so the test is exact but for the frees, which only loosen it. A
+partition below its minimum is therefore never held off by the binds of other
+partitions while a tracker is free.
 
 Read beats are registered at the port together with the miss entry bound to
 their ARID, so the entry lookup and the fill address start from registers.

@@ -81,45 +81,65 @@ module dbl_mshr_read
   count_t [  PARTITIONS-1:0] held_nxt;
   count_t                    free_r;
   count_t                    free_nxt;
-  logic   [MISS_ENTRIES-1:0] older_r        [MISS_ENTRIES];
-  logic   [MISS_ENTRIES-1:0] older_nxt      [MISS_ENTRIES];
+  logic   [MISS_ENTRIES-1:0] older_r         [MISS_ENTRIES];
+  logic   [MISS_ENTRIES-1:0] older_nxt       [MISS_ENTRIES];
   logic   [MISS_ENTRIES-1:0] waiting_r;
   logic   [  PARTITIONS-1:0] quota_r;
-  logic   [  PARTITIONS-1:0] quota_next_r;
+  logic   [  PARTITIONS-1:0] quota_self_r;
+  logic   [  PARTITIONS-1:0] quota_below_r;
+  logic   [  PARTITIONS-1:0] quota_above_r;
   logic                      bind_r;
+  part_t                     bind_part_r;
+  logic                      bind_below_r;
 
   // ---------------------------------------------------------------------------
   // Tracker quota
   // ---------------------------------------------------------------------------
 
   // The quota is registered from the counts of the previous cycle. A bind in
-  // that cycle is not in it yet, so after a bind the stricter quota applies,
-  // which assumes that the bind was of the same partition and came from the
-  // shared pool. Frees in that cycle only loosen the quota.
+  // that cycle is not in it yet, so three more versions are registered beside
+  // it: for the partition that bound, and for the others after a bind from
+  // below or above the binding partition's minimum. The bound partition picks
+  // among them. Frees in that cycle only loosen the quota.
   sum_t                      reserve;
-  count_t                    gap            [  PARTITIONS];
+  count_t                    gap             [  PARTITIONS];
+  logic   [  PARTITIONS-1:0] below_min;
   logic   [  PARTITIONS-1:0] quota_nxt;
-  logic   [  PARTITIONS-1:0] quota_next_nxt;
+  logic   [  PARTITIONS-1:0] quota_self_nxt;
+  logic   [  PARTITIONS-1:0] quota_below_nxt;
+  logic   [  PARTITIONS-1:0] quota_above_nxt;
   logic   [  PARTITIONS-1:0] quota;
 
   always_comb begin
     reserve = '0;
     for (int p = 0; p < PARTITIONS; p++) begin
-      gap[p] = (held_r[p] < count_t'(i_part_min[p])) ? count_t'(i_part_min[p]) - held_r[p] : '0;
+      below_min[p] = held_r[p] < count_t'(i_part_min[p]);
+      gap[p] = below_min[p] ? count_t'(i_part_min[p]) - held_r[p] : '0;
       reserve += sum_t'(gap[p]);
     end
 
     for (int p = 0; p < PARTITIONS; p++) begin
       quota_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
                   && (free_r >= count_t'(1))
-                  && ((held_r[p] < count_t'(i_part_min[p])) || (sum_t'(free_r) > reserve));
-      quota_next_nxt[p] = (held_r[p] + count_t'(1) < count_t'(i_part_max[p]))
+                  && (below_min[p] || (sum_t'(free_r) > reserve));
+      quota_self_nxt[p] = (held_r[p] + count_t'(1) < count_t'(i_part_max[p]))
                        && (free_r >= count_t'(2))
                        && ((held_r[p] + count_t'(1) < count_t'(i_part_min[p]))
-                        || (sum_t'(free_r) > reserve + sum_t'(1)));
+                        || (below_min[p] ? (sum_t'(free_r) > reserve)
+                                         : (sum_t'(free_r) > reserve + sum_t'(1))));
+      quota_below_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
+                        && (free_r >= count_t'(2))
+                        && (below_min[p] || (sum_t'(free_r) > reserve));
+      quota_above_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
+                        && (free_r >= count_t'(2))
+                        && (below_min[p] || (sum_t'(free_r) > reserve + sum_t'(1)));
     end
 
-    quota = bind_r ? quota_next_r : quota_r;
+    quota = quota_r;
+    if (bind_r) begin
+      quota = bind_below_r ? quota_below_r : quota_above_r;
+      quota[bind_part_r] = quota_self_r[bind_part_r];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -228,27 +248,35 @@ module dbl_mshr_read
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r       <= '0;
-      held_r       <= '0;
-      free_r       <= count_t'(TRACKERS);
-      waiting_r    <= '0;
-      quota_r      <= '0;
-      quota_next_r <= '0;
-      bind_r       <= 1'b0;
-      ar_valid_r   <= 1'b0;
-      o_rd_err     <= 1'b0;
+      busy_r        <= '0;
+      held_r        <= '0;
+      free_r        <= count_t'(TRACKERS);
+      waiting_r     <= '0;
+      quota_r       <= '0;
+      quota_self_r  <= '0;
+      quota_below_r <= '0;
+      quota_above_r <= '0;
+      bind_r        <= 1'b0;
+      bind_part_r   <= '0;
+      bind_below_r  <= 1'b0;
+      ar_valid_r    <= 1'b0;
+      o_rd_err      <= 1'b0;
       for (int e = 0; e < MISS_ENTRIES; e++) begin
         older_r[e] <= '0;
       end
     end else begin
-      busy_r       <= busy_nxt;
-      held_r       <= held_nxt;
-      free_r       <= free_nxt;
-      waiting_r    <= i_ar_req & ~({MISS_ENTRIES{ar_load}} & (MISS_ENTRIES'(1) << ar_pick));
-      quota_r      <= quota_nxt;
-      quota_next_r <= quota_next_nxt;
-      bind_r       <= ar_load;
-      o_rd_err     <= r_last && r_err_any;
+      busy_r        <= busy_nxt;
+      held_r        <= held_nxt;
+      free_r        <= free_nxt;
+      waiting_r     <= i_ar_req & ~({MISS_ENTRIES{ar_load}} & (MISS_ENTRIES'(1) << ar_pick));
+      quota_r       <= quota_nxt;
+      quota_self_r  <= quota_self_nxt;
+      quota_below_r <= quota_below_nxt;
+      quota_above_r <= quota_above_nxt;
+      bind_r        <= ar_load;
+      bind_part_r   <= i_part[ar_pick];
+      bind_below_r  <= below_min[i_part[ar_pick]];
+      o_rd_err      <= r_last && r_err_any;
       for (int e = 0; e < MISS_ENTRIES; e++) begin
         older_r[e] <= older_nxt[e];
       end
