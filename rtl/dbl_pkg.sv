@@ -14,6 +14,7 @@ package dbl_pkg;
   localparam int unsigned SETS        = 4;
   localparam int unsigned WAYS        = 3;
   localparam int unsigned ENTRIES     = 16;
+  localparam int unsigned MISS_ENTRIES = 6;
   localparam int unsigned TRACKERS    = 4;
   localparam int unsigned WBB_ENTRIES = 2;
   localparam int unsigned POOL_SLOTS  = 8;
@@ -21,6 +22,7 @@ package dbl_pkg;
   localparam int unsigned SETS        = 128;
   localparam int unsigned WAYS        = 12;
   localparam int unsigned ENTRIES     = 2048;
+  localparam int unsigned MISS_ENTRIES = 40;
   localparam int unsigned TRACKERS    = 32;
   localparam int unsigned WBB_ENTRIES = 16;
   localparam int unsigned POOL_SLOTS  = 64;
@@ -28,6 +30,7 @@ package dbl_pkg;
   localparam int unsigned SETS        = 2048;
   localparam int unsigned WAYS        = 12;
   localparam int unsigned ENTRIES     = 32768;
+  localparam int unsigned MISS_ENTRIES = 40;
   localparam int unsigned TRACKERS    = 32;
   localparam int unsigned WBB_ENTRIES = 16;
   localparam int unsigned POOL_SLOTS  = 64;
@@ -40,7 +43,8 @@ package dbl_pkg;
   localparam int unsigned BANKS       = 4;
   localparam int unsigned LINE_BEATS  = 2;
 
-  // Response room in beats: two per tracker plus the hit pipeline
+  // Response room in beats: two per tracker plus the hit pipeline. It covers
+  // the miss entries while admission grants no more than TRACKERS of them.
   localparam int unsigned RSP_ROOM    = 2 * TRACKERS + 32;
 
   // ---------------------------------------------------------------------------
@@ -60,6 +64,7 @@ package dbl_pkg;
   localparam int unsigned FPTR_W      = $clog2(ENTRIES);
   localparam int unsigned OFFSET_W    = FPTR_W - REGION_W;
   localparam int unsigned RPTR_W      = 1 + SET_W + WAY_W;
+  localparam int unsigned ENT_W       = $clog2(MISS_ENTRIES);
   localparam int unsigned TRK_W       = $clog2(TRACKERS);
   localparam int unsigned WBB_W       = $clog2(WBB_ENTRIES);
   localparam int unsigned SLOT_W      = $clog2(POOL_SLOTS);
@@ -96,6 +101,7 @@ package dbl_pkg;
   typedef logic [SET_W-1:0]      set_t;
   typedef logic [WAY_W-1:0]      way_t;
   typedef logic [FPTR_W-1:0]     fptr_t;
+  typedef logic [ENT_W-1:0]      ent_t;
   typedef logic [TRK_W-1:0]      trk_t;
   typedef logic [WBB_W-1:0]      wbb_t;
   typedef logic [SLOT_W-1:0]     slot_t;
@@ -200,13 +206,13 @@ package dbl_pkg;
     logic       full;
     logic       malformed;
     logic       replay;
-    trk_t       trk;
+    ent_t       ent;
     logic [1:0] gen;
     logic       err;
   } req_t;
 
   // ---------------------------------------------------------------------------
-  // Decision record to the trackers
+  // Decision record to the miss entries
   // ---------------------------------------------------------------------------
 
   typedef enum logic [2:0] {
@@ -219,7 +225,7 @@ package dbl_pkg;
 
   typedef struct packed {
     dec_kind_e  kind;
-    trk_t       trk;
+    ent_t       ent;
     slot_t      slot;
     op_e        op;
     addr_t      addr;
@@ -235,14 +241,45 @@ package dbl_pkg;
   } dec_t;
 
   // ---------------------------------------------------------------------------
-  // Search result from the trackers
+  // Search result from the miss entries
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic       match;
-    trk_t       trk;
+    ent_t       ent;
     logic       squash;
   } search_t;
+
+  // ---------------------------------------------------------------------------
+  // Miss-entry kinds and phases
+  // ---------------------------------------------------------------------------
+
+  // Kind of primary
+  typedef enum logic [2:0] {
+    K_READ_FILL = 3'd0,
+    K_READ_UNC  = 3'd1,
+    K_WR_FULL   = 3'd2,
+    K_WR_PART   = 3'd3,
+    K_WR_UNC    = 3'd4,
+    K_CI_HIT    = 3'd5,
+    K_CI_MISS   = 3'd6
+  } ent_kind_e;
+
+  // Entry phase
+  typedef enum logic [3:0] {
+    P_IDLE     = 4'd0,
+    P_WAIT     = 4'd1,
+    P_AR       = 4'd2,
+    P_RDATA    = 4'd3,
+    P_WBALLOC  = 4'd4,
+    P_TOWB     = 4'd5,
+    P_BWAIT    = 4'd6,
+    P_RSP      = 4'd7,
+    P_CMD      = 4'd8,
+    P_REL      = 4'd9,
+    P_RELWAIT  = 4'd10,
+    P_REPLAY   = 4'd11
+  } ent_phase_e;
 
   // ---------------------------------------------------------------------------
   // Commands to the replacement unit
@@ -258,7 +295,7 @@ package dbl_pkg;
   typedef struct packed {
     rcmd_kind_e kind;
     seq_t       seq;
-    trk_t       trk;
+    ent_t       ent;
     fptr_t      fptr;
     rptr_t      rptr;
     addr_t      addr;
@@ -359,8 +396,29 @@ package dbl_pkg;
   } events_t;
 
   // ---------------------------------------------------------------------------
-  // Tracker picks
+  // Entry and tracker picks
   // ---------------------------------------------------------------------------
+
+  // Lowest set bit
+  function automatic ent_t first_ent(input logic [MISS_ENTRIES-1:0] req);
+    ent_t idx;
+    idx = '0;
+    for (int i = MISS_ENTRIES - 1; i >= 0; i--) begin
+      if (req[i]) begin
+        idx = ent_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Round-robin pick after the last grant
+  function automatic ent_t rr_ent(input logic [MISS_ENTRIES-1:0] req, input ent_t last);
+    logic [MISS_ENTRIES-1:0] upper;
+    for (int i = 0; i < MISS_ENTRIES; i++) begin
+      upper[i] = req[i] && (ent_t'(i) > last);
+    end
+    return (|upper) ? first_ent(upper) : first_ent(req);
+  endfunction
 
   // Lowest set bit
   function automatic trk_t first_trk(input logic [TRACKERS-1:0] req);

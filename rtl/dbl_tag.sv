@@ -22,17 +22,17 @@ module dbl_tag
 
   // Regions and held entries for the conflict choice
   input  bitmap_t [PARTITIONS-1:0] i_part_bitmap,
-  input  logic [TRACKERS-1:0]    i_lock_valid,
-  input  fptr_t [TRACKERS-1:0]   i_lock_fptr,
+  input  logic [MISS_ENTRIES-1:0]    i_lock_valid,
+  input  fptr_t [MISS_ENTRIES-1:0]   i_lock_fptr,
 
   // Tracker search from the compare stage, result one cycle later
   output logic                   o_search_valid,
   output addr_t                  o_search_addr,
   output logic                   o_search_replay,
-  output trk_t                   o_search_trk,
+  output ent_t                   o_search_trk,
   output logic [1:0]             o_search_gen,
   input  search_t                i_search,
-  output logic [TRACKERS-1:0]    o_search_pin,
+  output logic [MISS_ENTRIES-1:0]    o_search_pin,
 
   // Victim draw, candidate registered a stage ahead
   output part_t                  o_draw_part,
@@ -71,7 +71,7 @@ module dbl_tag
 
   // Tracker allocation
   input  logic                   i_alloc_ok,
-  input  trk_t                   i_alloc_trk,
+  input  ent_t                   i_alloc_trk,
 
   // Decision outputs
   output logic                   o_dec_valid,
@@ -218,7 +218,7 @@ module dbl_tag
   search_t                       d_search_r;
   search_t                       d_search;
   logic                          pin_match_r;
-  trk_t                          pin_trk_r;
+  ent_t                          pin_trk_r;
   logic                          d_fwd_alloc_r;
   logic                          d_fwd_primary_r;
   logic                          d_known_r;
@@ -336,7 +336,7 @@ module dbl_tag
   assign o_search_valid  = c_valid_r;
   assign o_search_addr   = c_req_r.addr;
   assign o_search_replay = c_req_r.replay;
-  assign o_search_trk    = c_req_r.trk;
+  assign o_search_trk    = c_req_r.ent;
   assign o_search_gen    = c_req_r.gen;
 
   // ---------------------------------------------------------------------------
@@ -519,7 +519,7 @@ module dbl_tag
       d_req_r         <= c_req_r;
       d_set_r         <= c_set_r;
       d_fwd_alloc_r   <= d_valid_r && new_trk && (d_req_r.addr == c_req_r.addr);
-      d_fwd_primary_r <= d_valid_r && new_trk && is_replay && (d_req_r.trk == c_req_r.trk);
+      d_fwd_primary_r <= d_valid_r && new_trk && is_replay && (d_req_r.ent == c_req_r.ent);
     end
 
     if (c_move || (d_valid_r && rd_d_r)) begin
@@ -632,15 +632,15 @@ module dbl_tag
   end
 
   always_ff @(posedge i_clk) begin
-    pin_trk_r <= i_search.trk;
+    pin_trk_r <= i_search.ent;
   end
 
   // The match of the cycle before covers every tracker in the first cycle
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      o_search_pin[t] = (pin_match_r && (pin_trk_r == trk_t'(t))) ||
-          (d_valid_r && !d_first_r && ((d_search_r.match && (d_search_r.trk == trk_t'(t))) ||
-           (d_fwd_alloc_r && (o_dec.trk == trk_t'(t)))));
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      o_search_pin[t] = (pin_match_r && (pin_trk_r == ent_t'(t))) ||
+          (d_valid_r && !d_first_r && ((d_search_r.match && (d_search_r.ent == ent_t'(t))) ||
+           (d_fwd_alloc_r && (o_dec.ent == ent_t'(t)))));
     end
   end
 

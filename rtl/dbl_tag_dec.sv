@@ -52,7 +52,7 @@ module dbl_tag_dec
   // Pending list and tracker allocation
   input  logic                   i_pend_full,
   input  logic                   i_alloc_ok,
-  input  trk_t                   i_alloc_trk,
+  input  ent_t                   i_alloc_trk,
 
   // Outcome to the stages behind
   output logic                   o_fire,
@@ -124,7 +124,7 @@ module dbl_tag_dec
   logic                          fire;
   logic                          new_trk;
   logic                          bump_seq;
-  trk_t                          owner_trk;
+  ent_t                          owner_trk;
   fptr_t                         dec_fptr;
 
   // Output registers
@@ -210,7 +210,7 @@ module dbl_tag_dec
 
   assign new_trk = sel_hit_inv || sel_miss_inv || sel_miss_fill;
   assign bump_seq = sel_hit_inv || install;
-  assign owner_trk = is_replay ? i_req.trk : i_alloc_trk;
+  assign owner_trk = is_replay ? i_req.ent : i_alloc_trk;
   assign dec_fptr = install ? (choice ? i_conf_fptr : i_cand_fptr) : i_hit_fptr;
 
 
@@ -225,7 +225,7 @@ module dbl_tag_dec
 
     dec_nxt          = '0;
     dec_nxt.kind     = DEC_REPLAY_DONE;
-    dec_nxt.trk      = i_req.trk;
+    dec_nxt.ent      = i_req.ent;
     dec_nxt.slot     = i_req.slot;
     dec_nxt.op       = i_req.op;
     dec_nxt.addr     = i_req.addr;
@@ -242,10 +242,10 @@ module dbl_tag_dec
       dec_nxt.kind = DEC_REPLAY_SQUASH;
     end else if (sel_merge) begin
       dec_nxt.kind = DEC_MERGE;
-      dec_nxt.trk  = i_fwd_alloc ? dec_r.trk : i_search.trk;
+      dec_nxt.ent  = i_fwd_alloc ? dec_r.ent : i_search.ent;
     end else if (new_trk) begin
       dec_nxt.kind = is_replay ? DEC_REPLAY_PRIMARY : DEC_ALLOC;
-      dec_nxt.trk  = owner_trk;
+      dec_nxt.ent  = owner_trk;
     end
   end
 
@@ -255,7 +255,7 @@ module dbl_tag_dec
     rcmd_nxt       = '0;
     rcmd_nxt.kind  = install ? RC_INSTALL : (sel_hit_inv ? RC_INVALIDATE : RC_SET_DIRTY);
     rcmd_nxt.seq   = bump_seq ? seq_nxt : seq_r;
-    rcmd_nxt.trk   = owner_trk;
+    rcmd_nxt.ent   = owner_trk;
     rcmd_nxt.fptr  = dec_fptr;
     rcmd_nxt.rptr  = install ? i_claim_loc : i_hit_loc;
     rcmd_nxt.addr  = i_req.addr;
