@@ -80,6 +80,10 @@ module dbl_ingress_credit
   part_vec_t                  below_min_r;
   part_vec_t                  below_max_r;
   logic                       all_free_r;
+  reserve_t                   reserve_r;
+  logic                       reserve_down_r;
+  logic [PARTITIONS-1:0][TRK_W:0] min_r;
+  logic                       min_changed_r;
 
   // ---------------------------------------------------------------------------
   // Quota
@@ -90,7 +94,9 @@ module dbl_ingress_credit
   // which version each partition uses, copied per partition to avoid fanout.
   // Credit returns of the current cycle are seen one cycle later, which only
   // delays a grant.
-  reserve_t                   reserve;
+  reserve_t                   reserve_sum;
+  reserve_t                   reserve_up;
+  logic                       min_changed;
   part_vec_t                  below_min;
   part_vec_t                  below_max;
   part_vec_t                  quota_none_nxt;
@@ -101,16 +107,41 @@ module dbl_ingress_credit
   logic                       charge_below;
   reserve_t                   free_wide;
 
-  assign free_wide = reserve_t'(free_trk_r);
+  assign free_wide = reserve_t'(free_trk_r) + reserve_t'(reserve_down_r);
 
+  // The sum of unmet minimums is registered a cycle early from the registered
+  // minimums. It adds the returns of its cycle exactly but not the charge,
+  // which reserve_down_r takes off only when the charged partition was below
+  // its minimum, so the reserve in use is never below the true one and the lag
+  // can only delay a grant. Shared credits wait two cycles after a minimum
+  // changes, until the sum has seen it.
   always_comb begin
-    reserve = '0;
+    reserve_sum = '0;
     for (int p = 0; p < PARTITIONS; p++) begin
       below_min[p] = held_r[p] < i_part_min[p];
       below_max[p] = held_r[p] < i_part_max[p];
-      if (below_min[p]) reserve += reserve_t'(i_part_min[p]) - reserve_t'(held_r[p]);
+      if (held_r[p] < min_r[p]) reserve_sum += reserve_t'(min_r[p]) - reserve_t'(held_r[p]);
     end
   end
+
+  always_comb begin
+    held_t credit_held;
+    held_t free_held;
+
+    credit_held = held_r[i_credit_part];
+    free_held   = held_r[i_trk_free_part];
+    reserve_up  = '0;
+    if (i_credit_valid && (credit_held <= min_r[i_credit_part])) reserve_up += reserve_t'(1);
+    if (i_trk_free_valid) begin
+      if (i_credit_valid && (i_credit_part == i_trk_free_part)) begin
+        if ((free_held - held_t'(1)) <= min_r[i_trk_free_part]) reserve_up += reserve_t'(1);
+      end else if (free_held <= min_r[i_trk_free_part]) begin
+        reserve_up += reserve_t'(1);
+      end
+    end
+  end
+
+  assign min_changed = (i_part_min != min_r) || min_changed_r;
 
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
@@ -124,9 +155,9 @@ module dbl_ingress_credit
       under_max = held_r[p] < i_part_max[p];
       under_max_next = (held_r[p] + held_t'(1)) < i_part_max[p];
       below_min_next = (held_r[p] + held_t'(1)) < i_part_min[p];
-      shared_ok = free_wide > reserve;
-      shared_ok_self = free_wide + reserve_t'(below_min[p]) > reserve + reserve_t'(1);
-      shared_ok_above = free_wide > reserve + reserve_t'(1);
+      shared_ok = !min_changed && (free_wide > reserve_r);
+      shared_ok_self = !min_changed && (free_wide + reserve_t'(below_min[p]) > reserve_r + reserve_t'(1));
+      shared_ok_above = !min_changed && (free_wide > reserve_r + reserve_t'(1));
 
       quota_none_nxt[p] = under_max && (free_trk_r >= held_t'(1)) && (below_min[p] || shared_ok);
       quota_self_nxt[p]  = under_max_next && (free_trk_r >= held_t'(2)) &&
@@ -144,8 +175,8 @@ module dbl_ingress_credit
   logic int_none_nxt;
   logic int_above_nxt;
 
-  assign int_none_nxt  = free_wide > reserve;
-  assign int_above_nxt = free_wide > reserve + reserve_t'(1);
+  assign int_none_nxt  = !min_changed && (free_wide > reserve_r);
+  assign int_above_nxt = !min_changed && (free_wide > reserve_r + reserve_t'(1));
 
   assign charge_part = encode_part(i_charge_onehot);
   assign charge_below = |(i_charge_onehot & below_min);
@@ -175,6 +206,10 @@ module dbl_ingress_credit
       below_min_r     <= '0;
       below_max_r     <= '0;
       all_free_r      <= 1'b0;
+      reserve_r       <= '0;
+      reserve_down_r  <= 1'b0;
+      min_r           <= '0;
+      min_changed_r   <= 1'b1;
     end else begin
       for (int p = 0; p < PARTITIONS; p++) begin
         held_r[p] <= held_r[p]
@@ -198,6 +233,10 @@ module dbl_ingress_credit
       below_min_r     <= below_min;
       below_max_r     <= below_max;
       all_free_r      <= free_trk_r == held_t'(TRACKERS);
+      reserve_r       <= reserve_sum + reserve_up;
+      reserve_down_r  <= i_charge_valid && charge_below;
+      min_r           <= i_part_min;
+      min_changed_r   <= i_part_min != min_r;
     end
   end
 
@@ -231,6 +270,20 @@ module dbl_ingress_credit
   a_trk_free_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_trk_free_valid |-> held_r[i_trk_free_part] != '0);
+
+  // The reserve in use is never below the unmet minimums of the held counts
+  reserve_t reserve_true;
+
+  always_comb begin
+    reserve_true = '0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      if (held_r[p] < i_part_min[p]) reserve_true += reserve_t'(i_part_min[p]) - reserve_t'(held_r[p]);
+    end
+  end
+
+  a_reserve_safe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !min_changed |-> reserve_r >= reserve_true + reserve_t'(reserve_down_r));
 
   a_credit_charge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
