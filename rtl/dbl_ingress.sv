@@ -55,11 +55,11 @@ module dbl_ingress
     input  logic i_adm_ready,
     output req_t o_adm_req,
 
-    // Credit returns
+    // Miss-entry returns
     input logic  i_credit_valid,
     input part_t i_credit_part,
-    input logic  i_trk_free_valid,
-    input part_t i_trk_free_part,
+    input logic  i_ent_free_valid,
+    input part_t i_ent_free_part,
 
     // Response completion
     input logic      i_rsp_done_valid,
@@ -181,7 +181,7 @@ module dbl_ingress
   );
 
   // ---------------------------------------------------------------------------
-  // Tracker credits
+  // Miss-entry counts
   // ---------------------------------------------------------------------------
 
   part_vec_t quota_ok;
@@ -193,7 +193,7 @@ module dbl_ingress
   logic      charge_valid;
   part_vec_t charge_onehot;
 
-  // A credit is taken at the grant or when an internal operation is taken,
+  // An entry is taken at the grant or when an internal operation is taken,
   // never both in one cycle. The internal operation is charged to the
   // partition its domain had when the walker handed it over.
   assign charge_valid  = grant_valid || int_take;
@@ -208,8 +208,8 @@ module dbl_ingress
       .i_charge_onehot (charge_onehot),
       .i_credit_valid  (i_credit_valid),
       .i_credit_part   (i_credit_part),
-      .i_trk_free_valid(i_trk_free_valid),
-      .i_trk_free_part (i_trk_free_part),
+      .i_ent_free_valid(i_ent_free_valid),
+      .i_ent_free_part (i_ent_free_part),
       .o_quota_ok      (quota_ok),
       .o_below_max     (below_max),
       .o_charge_reserved(charge_reserved),
@@ -232,12 +232,12 @@ module dbl_ingress
   assign int_take     = int_valid && o_replay_ready && !i_replay_valid && int_ok;
   assign first_served = i_replay_valid || int_take;
 
-  // While an internal operation waits for a shared tracker, only partitions
-  // below their minimum are granted, so the next shared tracker goes to it.
+  // While an internal operation waits for a shared entry, only partitions
+  // below their minimum are granted, so the next shared entry goes to it.
   assign int_waiting  = int_valid && !int_ok;
   assign part_blocked = i_part_hold | {PARTITIONS{i_adm_stop}} | (int_waiting ? ~below_min : '0);
 
-  // A head that waits only for a tracker or response room keeps its
+  // A head that waits only for an entry or response room keeps its
   // partition in the round, including while an internal operation waits.
   assign part_waiting = queue_valid & ~head_blocked & below_max & ~i_part_hold &
                         ~{PARTITIONS{i_adm_stop}};

@@ -15,6 +15,7 @@ package dbl_pkg;
   localparam int unsigned WAYS        = 3;
   localparam int unsigned ENTRIES     = 16;
   localparam int unsigned TRACKERS    = 4;
+  localparam int unsigned MISS_ENTRIES = 6;
   localparam int unsigned WBB_ENTRIES = 2;
   localparam int unsigned POOL_SLOTS  = 8;
 `elsif DBL_CFG_LAYOUT
@@ -22,6 +23,7 @@ package dbl_pkg;
   localparam int unsigned WAYS        = 12;
   localparam int unsigned ENTRIES     = 2048;
   localparam int unsigned TRACKERS    = 32;
+  localparam int unsigned MISS_ENTRIES = 40;
   localparam int unsigned WBB_ENTRIES = 16;
   localparam int unsigned POOL_SLOTS  = 64;
 `else
@@ -29,6 +31,7 @@ package dbl_pkg;
   localparam int unsigned WAYS        = 12;
   localparam int unsigned ENTRIES     = 32768;
   localparam int unsigned TRACKERS    = 32;
+  localparam int unsigned MISS_ENTRIES = 40;
   localparam int unsigned WBB_ENTRIES = 16;
   localparam int unsigned POOL_SLOTS  = 64;
 `endif
@@ -40,8 +43,10 @@ package dbl_pkg;
   localparam int unsigned BANKS       = 4;
   localparam int unsigned LINE_BEATS  = 2;
 
-  // Response room in beats: two per tracker plus the hit pipeline
-  localparam int unsigned RSP_ROOM    = 2 * TRACKERS + 32;
+  // Response room in beats: two per miss entry plus the hits between the
+  // decision and the port
+  localparam int unsigned HIT_ROOM    = 32;
+  localparam int unsigned RSP_ROOM    = 2 * MISS_ENTRIES + HIT_ROOM;
 
   // ---------------------------------------------------------------------------
   // Widths

@@ -14,12 +14,15 @@ module tb;
 
 `ifdef DBL_CFG_FORMAL
   localparam int EXP_TRACKERS = 4;
+  localparam int EXP_ENTRIES = 6;
   localparam int EXP_SLOTS = 8;
 `else
   localparam int EXP_TRACKERS = 32;
+  localparam int EXP_ENTRIES = 40;
   localparam int EXP_SLOTS = 64;
 `endif
-  localparam int EXP_ROOM = 2 * EXP_TRACKERS + 32;
+  localparam int EXP_SPARE = EXP_ENTRIES - EXP_TRACKERS;
+  localparam int EXP_ROOM = 2 * EXP_ENTRIES + 32;
   localparam int MAX_BEATS = 4;
 
   // ---------------------------------------------------------------------------
@@ -53,8 +56,8 @@ module tb;
   req_t                                adm_req;
   logic                                credit_valid;
   part_t                               credit_part;
-  logic                                trk_free_valid;
-  part_t                               trk_free_part;
+  logic                                ent_free_valid;
+  part_t                               ent_free_part;
   logic                                rsp_done_valid;
   rsp_done_t                           rsp_done;
   logic                                pool_rd_en;
@@ -109,8 +112,8 @@ module tb;
       .o_adm_req       (adm_req),
       .i_credit_valid  (credit_valid),
       .i_credit_part   (credit_part),
-      .i_trk_free_valid(trk_free_valid),
-      .i_trk_free_part (trk_free_part),
+      .i_ent_free_valid(ent_free_valid),
+      .i_ent_free_part (ent_free_part),
       .i_rsp_done_valid(rsp_done_valid),
       .i_rsp_done      (rsp_done),
       .i_pool_rd_en    (pool_rd_en),
@@ -269,7 +272,7 @@ module tb;
     if (!rst_n) begin
       req_valid      <= 1'b0;
       credit_valid   <= 1'b0;
-      trk_free_valid <= 1'b0;
+      ent_free_valid <= 1'b0;
       rsp_done_valid <= 1'b0;
       pool_rd_en     <= 1'b0;
       replay_valid   <= 1'b0;
@@ -333,7 +336,7 @@ module tb;
 
     // Credit returns on both return ports
     credit_valid   = 1'b0;
-    trk_free_valid = 1'b0;
+    ent_free_valid = 1'b0;
     if (credits_on && credit_q.size() > 0 && credit_q[0].due <= cycle) begin
       credit_valid = 1'b1;
       credit_part  = credit_q[0].part;
@@ -341,8 +344,8 @@ module tb;
       void'(credit_q.pop_front());
     end
     if (credits_on && credit_q.size() > 0 && credit_q[0].due <= cycle) begin
-      trk_free_valid = 1'b1;
-      trk_free_part  = credit_q[0].part;
+      ent_free_valid = 1'b1;
+      ent_free_part  = credit_q[0].part;
       held[credit_q[0].part]--;
       void'(credit_q.pop_front());
     end
@@ -425,6 +428,25 @@ module tb;
     end
   endtask
 
+  // A grant above the partition's minimum, and every internal operation, takes
+  // an entry only while the free entries exceed the unmet minimums. Returns
+  // reach this model before the design, so it never sees fewer free entries.
+  task automatic check_shared(part_t part, bit internal);
+    int free;
+    int reserve;
+    free = EXP_ENTRIES;
+    reserve = 0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      free -= held[p];
+      if (held[p] < int'(part_min[p])) reserve += int'(part_min[p]) - held[p];
+    end
+    if (internal || held[part] >= int'(part_min[part])) begin
+      check(free > reserve, $sformatf(
+            "partition %0d takes a shared entry with %0d free and %0d reserved", part, free,
+            reserve));
+    end
+  endtask
+
   task automatic on_admit();
     int id;
     id = int'(adm_req.id);
@@ -439,6 +461,7 @@ module tb;
         void'(int_addr_q.pop_front());
         void'(int_dom_q.pop_front());
       end
+      check_shared(adm_req.part, 1);
       int_admitted++;
       held[adm_req.part]++;
       credit_q.push_back('{due: cycle + credit_delay, part: adm_req.part});
@@ -477,6 +500,7 @@ module tb;
         check(0, $sformatf("id %0d overtakes older id %0d on its address", id, o));
       end
     end
+    check_shared(adm_req.part, 0);
     by_id[id].admitted       = 1;
     by_id[id].slot           = adm_req.slot;
     id_of_slot[adm_req.slot] = id;
@@ -484,13 +508,14 @@ module tb;
     grants_of[adm_req.part]++;
     held[adm_req.part]++;
     room_used += rsp_beats(adm_req.op);
-    check(held[adm_req.part] <= int'(part_max[adm_req.part]), "partition within its maximum");
+    check(held[adm_req.part] <= int'(part_max[adm_req.part]) + EXP_SPARE,
+          "partition within its entry limit");
     check(room_used <= EXP_ROOM, "response room never exceeded");
     begin
       int total;
       total = 0;
       for (int p = 0; p < PARTITIONS; p++) total += held[p];
-      check(total <= EXP_TRACKERS, "credits within the tracker count");
+      check(total <= EXP_ENTRIES, "entries within the miss-entry count");
     end
     credit_q.push_back('{due: cycle + credit_delay, part: adm_req.part});
     done_q.push_back('{due: cycle + rsp_delay, slot: adm_req.slot, beats: rsp_beats(adm_req.op)
@@ -620,11 +645,11 @@ module tb;
   task automatic test_same_address();
     addr_t a;
     a = unique_addr();
-    // Partition 2 holds no tracker room, so its request waits
+    // Partition 2 holds every entry it may, so its request waits
     part_max[2] = 1;
     credits_on = 0;
     dom_part[9] = 4'd2;
-    send_q.push_back(good_req(OP_READ, unique_addr(), 8'd9));
+    for (int i = 0; i < 1 + EXP_SPARE; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd9));
     wait_idle();
     send_q.push_back(good_req(OP_WRITE, a, 8'd9));
     wait_idle();
@@ -705,26 +730,39 @@ module tb;
   task automatic test_credits();
     int base;
     int reserve;
-    // Maximum of one partition, no returns
+    // Maximum of one partition plus the spare entries, no returns
     credits_on = 0;
     part_max[1] = 3;
     base = admitted_new;
-    for (int i = 0; i < 8; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd1));
+    for (int i = 0; i < 3 + EXP_SPARE + 3; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd1));
     wait_idle();
-    check(admitted_new - base == 3, $sformatf("maximum 3 admitted %0d", admitted_new - base));
+    check(admitted_new - base == 3 + EXP_SPARE, $sformatf("maximum 3 admitted %0d entries",
+                                                          admitted_new - base));
     credits_on = 1;
     drain();
     default_config();
 
-    // Every tracker in use
+    // Every miss entry in use
     credits_on = 0;
     base = admitted_new;
-    for (int i = 0; i < EXP_TRACKERS + 6 && i < EXP_SLOTS - 2; i++) begin
+    for (int i = 0; i < EXP_ENTRIES + 6 && i < EXP_SLOTS - 2; i++) begin
       send_q.push_back(good_req(OP_CLEAN_INV, unique_addr(), dom_t'(i % 3)));
     end
     wait_idle();
-    check(admitted_new - base == EXP_TRACKERS, $sformatf(
-          "tracker count %0d admitted %0d", EXP_TRACKERS, admitted_new - base));
+    check(admitted_new - base == EXP_ENTRIES, $sformatf(
+          "entry count %0d admitted %0d", EXP_ENTRIES, admitted_new - base));
+
+    // A returned entry is granted again within two cycles of its pulse
+    if (waiting() > 0) begin
+      int at;
+      credit_q[0].due = cycle + 1;
+      credits_on = 1;
+      base = admitted_new;
+      at = cycle;
+      while (admitted_new == base && cycle < at + 20) @(negedge clk);
+      check(cycle - at <= 4, $sformatf("freed entry granted %0d cycles after its return",
+                                       cycle - at - 2));
+    end
     credits_on = 1;
     drain();
 
@@ -733,14 +771,23 @@ module tb;
     part_min[1] = (TRK_W + 1)'(reserve);
     credits_on  = 0;
     base        = admitted_new;
-    for (int i = 0; i < EXP_TRACKERS && i < EXP_SLOTS - 2; i++) begin
+    for (int i = 0; i < EXP_ENTRIES && i < EXP_SLOTS - 2; i++) begin
       send_q.push_back(good_req(OP_READ, unique_addr(), 8'd0));
     end
     wait_idle();
-    check(held[0] == EXP_TRACKERS - reserve, $sformatf("unreserved trackers taken %0d", held[0]));
+    check(held[0] == EXP_ENTRIES - reserve, $sformatf("unreserved entries taken %0d", held[0]));
     for (int i = 0; i < reserve + 2; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd1));
     wait_idle();
-    check(held[1] == reserve, $sformatf("reserved trackers taken %0d", held[1]));
+    check(held[1] == reserve, $sformatf("reserved entries taken %0d", held[1]));
+
+    // A minimum raised while every shared entry is taken reserves the next
+    // returns, and partition 0 takes none of them
+    part_min[2] = (TRK_W + 1)'(reserve);
+    for (int i = 0; i < reserve; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd2));
+    wait_idle();
+    credits_on = 1;
+    while (credit_q.size() > 0 && held[2] < reserve) @(negedge clk);
+    check(held[2] == reserve, $sformatf("raised minimum filled with %0d entries", held[2]));
     credits_on = 1;
     drain();
     default_config();
@@ -1045,8 +1092,8 @@ module tb;
     replay_err      = 1'b0;
     credit_valid    = 1'b0;
     credit_part     = '0;
-    trk_free_valid  = 1'b0;
-    trk_free_part   = '0;
+    ent_free_valid  = 1'b0;
+    ent_free_part   = '0;
     rsp_done_valid  = 1'b0;
     rsp_done        = '0;
     pool_rd_en      = 1'b0;
