@@ -65,13 +65,23 @@ beat of its request (``i_rsp_done``), which also returns the request's
 response room (``beats``). ``o_adm_req.full`` is set for a Write or Stash whose 64 byte
 enables are all set.
 
-Tracker credits are counted per partition. Admission adds one to the
-partition's count. ``i_credit_valid`` (a decision that did not turn into a new
-tracker) and ``i_trk_free_valid`` (a tracker retired) each subtract one from
-the named partition. A replay (``i_replay_valid``) is admitted ahead of new
-requests and takes neither a credit nor room. Its record is rebuilt from the
-pool slot with ``replay``, ``trk``, ``gen`` and ``err`` set from the replay
-port.
+Miss entries are counted per partition (``H[p]``). A grant of a new request
+or of an internal operation adds one to the partition's count.
+``i_credit_valid`` (a decision that did not keep a miss entry) and
+``i_ent_free_valid`` (a miss entry retired) each subtract one from the named
+partition, and an entry returned in cycle ``t`` can be granted in cycle
+``t + 2``. The interface specification gives the quota rule. A partition may
+hold ``MISS_ENTRIES - TRACKERS`` entries beyond its maximum, because its
+trackers are bound only at AR issue.
+
+Replays (``i_replay_*``) enter a register and then a one-entry buffer of the
+partition of their slot (``dbl_ingress_replay``), so a replay waits only for
+its own partition's turn. ``o_replay_ready`` is low only while the register
+waits for a full buffer. A buffered replay waits for every older buffered
+replay with the same entry index, which keeps the replays of one miss entry in
+the order offered. A replay takes neither an entry nor room. Its record is
+rebuilt from the pool slot with ``replay``, ``trk``, ``gen`` and ``err`` set
+from the buffer.
 
 Same-address order across partition queues uses one comparator per slot
 against the line address at acceptance: a new request is blocked behind the
@@ -80,21 +90,19 @@ slot is admitted.
 
 An internal Clean-Invalidate of the region walker (``i_walk_op_*``) takes a
 pool slot of its own and waits in a four-entry queue beside the partition
-queues. It is admitted after replays and before new requests, takes no
-response room and never joins the same-address order. Its slot is flagged in
-``o_slot_internal`` until ``dbl_data`` reports it done, and the release
-pulses ``o_walk_op_done``.
+queues. It is charged one miss entry of the partition that ``DOMAIN_PART``
+gives its domain when the walker hands it over, and it is granted in that
+partition's turn. It takes no response room and never joins the same-address
+order. Its slot is flagged in ``o_slot_internal`` until ``dbl_data`` reports
+it done, and the release pulses ``o_walk_op_done``.
 
-An internal operation is charged one tracker credit, because its decision
-allocates a tracker like any Clean-Invalidate. The credit is counted against
-the partition that ``DOMAIN_PART`` gives its domain when the walker hands it
-over, since credit returns name a partition. It is taken only while the free
-trackers exceed the sum of unused minimums, and no maximum applies to it.
-It therefore never waits on a partition at its maximum and never takes a
-tracker that a minimum reserves. While it waits for a tracker, new requests
-are granted only to partitions below their minimum, so the next shared
-tracker that frees goes to it. A partition whose count an internal operation
-raises past its maximum admits nothing new until the credit returns.
+An internal operation takes an entry only while the free entries exceed the
+sum of unused minimums, and no maximum applies to it. It therefore never
+waits on a partition at its maximum and never takes an entry that a minimum
+reserves. While it waits for an entry, new requests are granted only to
+partitions below their minimum, so the next shared entry goes to it. A
+partition whose count an internal operation raises past its limit admits
+nothing new until the entry returns.
 
 3. Index Stages
 ===============
@@ -791,33 +799,46 @@ stage does not take in 83% of cycles.
 9.1 Admission
 -------------
 
-``dbl_ingress`` connects the five modules listed in the table below and holds
-no logic of its own.
+``dbl_ingress`` connects the six modules listed in the table below and holds
+little logic of its own.
 
 ======================  ======================================================
 Module                  Contents
 ======================  ======================================================
 ``dbl_ingress_pool``    Request port, burst check, free list, slot table and
                         pool data RAM
-``dbl_ingress_queue``   Partition queues and same-address order
-``dbl_ingress_credit``  Credit counts ``H[p]``, free trackers and quota test
+``dbl_ingress_queue``   Partition queues, same-address order and the slot of
+                        each grant
+``dbl_ingress_replay``  Replay register and one replay buffer per partition
+``dbl_ingress_credit``  Miss-entry counts ``H[p]``, free entries and quota test
 ``dbl_ingress_arb``     Partition eligibility, weighted round-robin and
                         response room
 ``dbl_ingress_out``     Admission record, output register and skid register
 ======================  ======================================================
 
 ``dbl_ingress_credit`` takes at most one charge a cycle (``i_charge_valid``
-with ``i_charge_onehot``), either the grant or an internal operation, and
-returns the partitions that may take a credit (``o_quota_ok``) and whether an
-internal operation may take one (``o_int_ok``). A partition is eligible only
-in ``dbl_ingress_arb``, when its queue holds a request, its head is not
-blocked by the same-address order, its quota allows a credit, the response
-room of its head is available and ``i_part_blocked`` is low for it.
+with ``i_charge_onehot``), the grant of a new request or of an internal
+operation, and returns the partitions that may take an entry (``o_quota_ok``)
+and whether an internal operation may take one (``o_int_ok``). The sum of
+unmet minimums is registered a cycle ahead from the held counts and a
+registered copy of the minimums, with the returns of that cycle added. The
+charge of that cycle is taken off only when its partition was below its
+minimum, so the sum in use is never below the true one, which
+``a_reserve_safe`` checks. Shared entries wait two cycles after a minimum
+changes.
+
+A partition offers its replay first, then an internal operation charged to
+it, then its queue head. A partition with a replay or an internal operation
+is eligible in ``dbl_ingress_arb`` whatever its quota, room and
+``i_part_blocked``, and each such grant takes one of the partition's tokens.
+A partition is eligible for a new request when its queue holds one, its head
+is not blocked by the same-address order, its quota allows an entry, the
+response room of its head is available and ``i_part_blocked`` is low for it.
 ``i_part_blocked`` is set for the partitions in ``i_part_hold``, for all
 partitions while ``i_adm_stop`` is high, and for the partitions at or above
-their minimum while an internal operation waits for a credit. Replays and
-internal operations are admitted whatever ``i_part_hold`` and ``i_adm_stop``
-show.
+their minimum while an internal operation waits for an entry. A key refresh
+therefore stops new requests only, and replays and internal operations keep
+their partitions' turns.
 
 The request port leaves ``WALK_SLOTS`` pool slots to the walker (4, or 1 at
 the formal size). ``o_req_ready`` falls when no more than the walker's unused
@@ -846,24 +867,28 @@ Port                   Direction  Width         Description
 
 Each partition queue is first in, first out, so a blocked head holds back its
 own partition only. Weighted round-robin interleaves grants and starts its
-search after the partition last granted a shared tracker. A grant that takes
-a tracker reserved by its partition's minimum leaves the search start where it
-is. While every shared tracker is busy, a partition at or above its minimum
-is eligible only in the cycle one frees, so a start moved by the reserved
-grants in between would give every shared tracker to the lowest-numbered
-waiting partition. A partition
-keeps unused grants of a round until no eligible partition has any left. A
-partition waits when its head is not blocked by the same-address order, it is
-below its maximum and neither ``i_part_hold`` nor ``i_adm_stop`` applies to
-it. A waiting partition that holds grants is passed over by fewer than
-``PARTITIONS`` shared grants made while it is eligible, which
-``a_bypass_bound`` of ``dbl_ingress_arb`` checks. Eligibility is registered one
-cycle ahead, so a credit return or a change of a minimum or maximum takes
-effect one cycle late. Apart from the quota rule of the interface
-specification, admission grants only while at least one tracker is free, so a
-minimum raised at run time never takes the credit count past the tracker
-count. A skid register behind ``o_adm_req`` keeps ``i_adm_ready`` out of the
-arbitration path, and no new request is granted while a replay is offered.
+search after the partition last granted a shared miss entry. A grant that
+takes an entry reserved by its partition's minimum, or a replay, which takes
+none, leaves the search start where it is. While every shared entry is busy,
+a partition at or above its minimum is eligible for a new request only in the
+cycle one frees, so a start moved by the grants in between would give every
+shared entry to the lowest-numbered waiting partition. A partition keeps
+unused grants of a round until no eligible partition has any left. A
+partition waits when it offers a replay or an internal operation, or when its
+head is not blocked by the same-address order, it is below its entry limit
+and neither ``i_part_hold`` nor ``i_adm_stop`` applies to it. A waiting
+partition that holds grants is passed over by fewer than ``PARTITIONS``
+shared grants made while it is eligible, which ``a_bypass_bound`` of
+``dbl_ingress_arb`` checks. Eligibility is registered one cycle ahead, so an
+entry return or a change of a maximum takes effect one cycle late. Apart from
+the quota rule of the interface specification, admission grants only while
+at least one entry is free, so a minimum raised at run time never takes the
+count past ``MISS_ENTRIES``. A skid register behind ``o_adm_req`` keeps
+``i_adm_ready`` out of the arbitration path.
+
+A replay buffer is refilled in the cycle after its replay is granted, so one
+partition admits at most one replay every two cycles. Replays of other
+partitions fill their own buffers meanwhile.
 
 9.2 Index stages
 ----------------

@@ -65,6 +65,7 @@ rtl/lib/dbl_fifo.sv     ../rtl/lib/dbl_fifo.sv
 rtl/dbl_ingress_pool.sv   ../rtl/dbl_ingress_pool.sv
 rtl/dbl_ingress_queue.sv  ../rtl/dbl_ingress_queue.sv
 rtl/dbl_ingress_credit.sv ../rtl/dbl_ingress_credit.sv
+rtl/dbl_ingress_replay.sv ../rtl/dbl_ingress_replay.sv
 rtl/dbl_ingress_arb.sv    ../rtl/dbl_ingress_arb.sv
 rtl/dbl_ingress_out.sv    ../rtl/dbl_ingress_out.sv
 rtl/dbl_ingress.sv      ../rtl/dbl_ingress.sv

@@ -8,6 +8,7 @@ formal/lib/dbl_perm.sv
 rtl/dbl_ingress_pool.sv
 rtl/dbl_ingress_queue.sv
 rtl/dbl_ingress_credit.sv
+rtl/dbl_ingress_replay.sv
 rtl/dbl_ingress_arb.sv
 rtl/dbl_ingress_out.sv
 rtl/dbl_ingress.sv

@@ -101,6 +101,14 @@ module dbl_ingress
   slot_t     int_slot;
   part_t     int_part;
   logic      int_take;
+  part_t     replay_part;
+
+  // Grant and entry quota
+  logic      grant_valid;
+  logic      grant_new;
+  logic      grant_replay;
+  part_vec_t grant_onehot;
+  logic      int_ok;
 
   dbl_ingress_pool u_pool (
       .i_clk           (i_clk),
@@ -143,7 +151,40 @@ module dbl_ingress
       .o_pool_rd_data  (o_pool_rd_data),
       .o_pool_rd_be    (o_pool_rd_be),
       .o_free          (free),
+      .i_replay_slot   (i_replay_slot),
+      .o_replay_part   (replay_part),
       .o_malformed     (o_malformed)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Replays
+  // ---------------------------------------------------------------------------
+
+  part_vec_t                       replay_ready_part;
+  slot_t     [PARTITIONS-1:0]      replay_slot;
+  trk_t      [PARTITIONS-1:0]      replay_trk;
+  logic      [PARTITIONS-1:0][1:0] replay_gen;
+  part_vec_t                       replay_err;
+  logic                            replay_empty;
+
+  dbl_ingress_replay u_replay (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_replay_valid(i_replay_valid),
+      .o_replay_ready(o_replay_ready),
+      .i_replay_slot (i_replay_slot),
+      .i_replay_trk  (i_replay_trk),
+      .i_replay_gen  (i_replay_gen),
+      .i_replay_err  (i_replay_err),
+      .i_replay_part (replay_part),
+      .o_ready_part  (replay_ready_part),
+      .o_slot        (replay_slot),
+      .o_trk         (replay_trk),
+      .o_gen         (replay_gen),
+      .o_err         (replay_err),
+      .i_take_valid  (grant_replay),
+      .i_take_onehot (grant_onehot),
+      .o_empty       (replay_empty)
   );
 
   // ---------------------------------------------------------------------------
@@ -153,11 +194,22 @@ module dbl_ingress
   part_vec_t queue_valid;
   part_vec_t head_blocked;
   part_vec_t head_read;
-  logic      grant_valid;
-  part_vec_t grant_onehot;
   slot_t     grant_slot;
   slot_vec_t grant_slot_onehot;
   slot_vec_t pending;
+  part_vec_t first_valid;
+  slot_t     [PARTITIONS-1:0] first_slot;
+  part_vec_t int_ready;
+
+  // A partition's replay goes first, then an internal operation charged to it
+  assign int_ready = int_valid && int_ok ? part_vec_t'(1) << int_part : '0;
+  assign first_valid = replay_ready_part | int_ready;
+
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      first_slot[p] = replay_ready_part[p] ? replay_slot[p] : int_slot;
+    end
+  end
 
   dbl_ingress_queue u_queue (
       .i_clk              (i_clk),
@@ -173,7 +225,9 @@ module dbl_ingress
       .o_queue_valid      (queue_valid),
       .o_head_blocked     (head_blocked),
       .o_head_read        (head_read),
-      .i_grant_valid      (grant_valid),
+      .i_first_valid      (first_valid),
+      .i_first_slot       (first_slot),
+      .i_grant_valid      (grant_new),
       .i_grant_onehot     (grant_onehot),
       .o_grant_slot       (grant_slot),
       .o_grant_slot_onehot(grant_slot_onehot),
@@ -187,17 +241,16 @@ module dbl_ingress
   part_vec_t quota_ok;
   part_vec_t below_max;
   logic      charge_reserved;
-  logic      int_ok;
   part_vec_t below_min;
   logic      all_free;
   logic      charge_valid;
   part_vec_t charge_onehot;
 
-  // An entry is taken at the grant or when an internal operation is taken,
-  // never both in one cycle. The internal operation is charged to the
-  // partition its domain had when the walker handed it over.
-  assign charge_valid  = grant_valid || int_take;
-  assign charge_onehot = int_take ? part_vec_t'(1) << int_part : grant_onehot;
+  // A new request or an internal operation takes an entry at its grant, and
+  // a replay keeps its own. The internal operation is granted in the turn of
+  // the partition its domain had when the walker handed it over.
+  assign charge_valid  = grant_valid && !grant_replay;
+  assign charge_onehot = grant_onehot;
 
   dbl_ingress_credit u_credit (
       .i_clk           (i_clk),
@@ -225,25 +278,18 @@ module dbl_ingress
   part_vec_t part_blocked;
   part_vec_t part_waiting;
   logic      out_ready;
-  logic      first_served;
   logic      int_waiting;
 
-  // Internal operations follow replays and go ahead of new requests
-  assign int_take     = int_valid && o_replay_ready && !i_replay_valid && int_ok;
-  assign first_served = i_replay_valid || int_take;
-
   // While an internal operation waits for a shared entry, only partitions
-  // below their minimum are granted, so the next shared entry goes to it.
+  // below their minimum are granted new requests, so the next shared entry
+  // goes to it. Holds and the refresh stop apply to new requests only.
   assign int_waiting  = int_valid && !int_ok;
   assign part_blocked = i_part_hold | {PARTITIONS{i_adm_stop}} | (int_waiting ? ~below_min : '0);
 
   // A head that waits only for an entry or response room keeps its
   // partition in the round, including while an internal operation waits.
-  assign part_waiting = queue_valid & ~head_blocked & below_max & ~i_part_hold &
-                        ~{PARTITIONS{i_adm_stop}};
-
-  // The output stage takes a grant when it could take a replay
-  assign out_ready    = o_replay_ready;
+  assign part_waiting = (queue_valid & ~head_blocked & below_max & ~i_part_hold &
+                         ~{PARTITIONS{i_adm_stop}}) | first_valid;
 
   dbl_ingress_arb u_arb (
       .i_clk           (i_clk),
@@ -255,13 +301,17 @@ module dbl_ingress
       .i_quota_ok      (quota_ok),
       .i_part_blocked  (part_blocked),
       .i_part_waiting  (part_waiting),
+      .i_first_replay  (replay_ready_part),
+      .i_first_valid   (first_valid),
       .i_charge_reserved(charge_reserved),
       .i_out_ready     (out_ready),
-      .i_replay_valid  (first_served),
       .i_rsp_done_valid(i_rsp_done_valid),
       .i_rsp_done_beats(i_rsp_done.beats),
       .o_grant_valid   (grant_valid),
-      .o_grant_onehot  (grant_onehot)
+      .o_grant_onehot  (grant_onehot),
+      .o_grant_new     (grant_new),
+      .o_grant_replay  (grant_replay),
+      .o_grant_int     (int_take)
   );
 
   // ---------------------------------------------------------------------------
@@ -272,16 +322,14 @@ module dbl_ingress
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_grant_valid      (grant_valid),
+      .i_grant_onehot     (grant_onehot),
+      .i_grant_replay     (grant_replay),
       .i_grant_slot       (grant_slot),
       .i_grant_slot_onehot(grant_slot_onehot),
-      .i_replay_valid     (i_replay_valid),
-      .o_replay_ready     (o_replay_ready),
-      .i_replay_slot      (i_replay_slot),
-      .i_replay_trk       (i_replay_trk),
-      .i_replay_gen       (i_replay_gen),
-      .i_replay_err       (i_replay_err),
-      .i_int_take         (int_take),
-      .i_int_slot         (int_slot),
+      .o_ready            (out_ready),
+      .i_replay_trk       (replay_trk),
+      .i_replay_gen       (replay_gen),
+      .i_replay_err       (replay_err),
       .o_read_onehot      (read_onehot),
       .i_read_req         (read_req),
       .o_adm_valid        (o_adm_valid),
@@ -299,7 +347,7 @@ module dbl_ingress
     if (!i_rst_n) begin
       idle_r <= 1'b0;
     end else begin
-      idle_r <= all_free && !o_adm_valid && !i_replay_valid;
+      idle_r <= all_free && !o_adm_valid && !i_replay_valid && replay_empty;
     end
   end
 
@@ -324,8 +372,9 @@ module dbl_ingress
   a_internal_not_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_slot_internal & (pending | free)) == '0);
 
-  a_int_one_charge :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(int_take && grant_valid));
+  a_int_charge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int_take |-> grant_valid && (grant_onehot == (part_vec_t'(1) << int_part)));
 `endif
 
 endmodule

@@ -21,23 +21,29 @@ module dbl_ingress_arb
     input logic [PARTITIONS-1:0] i_quota_ok,
     input logic [PARTITIONS-1:0] i_part_blocked,
 
-    // Partitions whose head waits only for a tracker or response room
+    // Partitions whose head waits only for an entry or response room
     input logic [PARTITIONS-1:0] i_part_waiting,
 
-    // The grant takes a tracker reserved by its partition's minimum
+    // Partitions with a replay, or a replay or internal operation, to admit
+    input logic [PARTITIONS-1:0] i_first_replay,
+    input logic [PARTITIONS-1:0] i_first_valid,
+
+    // The grant takes an entry reserved by its partition's minimum
     input logic i_charge_reserved,
 
-    // Output stage free, replay offered
+    // Output stage free
     input logic i_out_ready,
-    input logic i_replay_valid,
 
     // Response room returns
     input logic       i_rsp_done_valid,
     input logic [1:0] i_rsp_done_beats,
 
-    // Grant
+    // Grant, and what it admits
     output logic                  o_grant_valid,
-    output logic [PARTITIONS-1:0] o_grant_onehot
+    output logic [PARTITIONS-1:0] o_grant_onehot,
+    output logic                  o_grant_new,
+    output logic                  o_grant_replay,
+    output logic                  o_grant_int
 );
 
   // ---------------------------------------------------------------------------
@@ -66,7 +72,10 @@ module dbl_ingress_arb
   logic                            room_two_r;
   logic                            room_one_r;
 
+  logic                            grant_any;
   logic                            grant_new;
+  logic                            grant_first;
+  logic                            grant_replay;
   part_vec_t                       grant_onehot;
   logic                            grant_read;
 
@@ -121,14 +130,19 @@ module dbl_ingress_arb
   // Eligibility
   // ---------------------------------------------------------------------------
 
+  // A replay or internal operation of a partition goes ahead of its new
+  // requests and needs neither an entry of the quota nor room.
+  part_vec_t eligible_new;
   part_vec_t eligible;
 
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
-      eligible[p] = i_queue_valid[p] && i_quota_ok[p] && !i_head_blocked[p] &&
-                    !i_part_blocked[p] && (i_head_read[p] ? room_two_r : room_one_r);
+      eligible_new[p] = i_queue_valid[p] && i_quota_ok[p] && !i_head_blocked[p] &&
+                        !i_part_blocked[p] && (i_head_read[p] ? room_two_r : room_one_r);
     end
   end
+
+  assign eligible = eligible_new | i_first_valid;
 
   // ---------------------------------------------------------------------------
   // Weighted round-robin
@@ -161,26 +175,28 @@ module dbl_ingress_arb
     end else begin
       grant_onehot = lowest_part(eligible);
     end
-    if (i_replay_valid) grant_onehot = '0;
   end
 
-  // A grant from a reserved tracker leaves the search start where it is.
-  // Partitions above their minimum are eligible only in the cycle a shared
-  // tracker frees, and moving the start on the grants between those cycles
-  // would hand every shared tracker to the lowest waiting partition.
+  // A grant from a reserved entry leaves the search start where it is, and so
+  // does a replay, which takes no entry. Partitions above their minimum are
+  // eligible only in the cycle a shared entry frees, and moving the start on
+  // the grants between those cycles would hand every shared entry to the
+  // lowest waiting partition.
   logic pointer_move;
 
-  // Replays take the admission port ahead of new requests
-  assign grant_enable = i_out_ready && !i_replay_valid;
-  assign grant_new    = grant_enable && (|eligible);
+  assign grant_enable = i_out_ready;
+  assign grant_any    = grant_enable && (|eligible);
+  assign grant_first  = |(grant_onehot & i_first_valid);
+  assign grant_replay = grant_any && (|(grant_onehot & i_first_replay));
+  assign grant_new    = grant_any && !grant_first;
   assign grant_read   = |(grant_onehot & i_head_read);
-  assign pointer_move = grant_new && !i_charge_reserved;
+  assign pointer_move = grant_any && !grant_replay && !i_charge_reserved;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tokens_r     <= '0;
       after_mask_r <= '1;
-    end else if (grant_new) begin
+    end else if (grant_any) begin
       if (pointer_move) after_mask_r <= ~((grant_onehot << 1) - part_vec_t'(1));
       for (int p = 0; p < PARTITIONS; p++) begin
         if (!any_tokens) tokens_r[p] <= i_part_weight[p];
@@ -199,8 +215,11 @@ module dbl_ingress_arb
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign o_grant_valid  = grant_new;
+  assign o_grant_valid  = grant_any;
   assign o_grant_onehot = grant_onehot;
+  assign o_grant_new    = grant_new;
+  assign o_grant_replay = grant_replay;
+  assign o_grant_int    = grant_any && grant_first && !grant_replay;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -223,8 +242,8 @@ module dbl_ingress_arb
       for (int p = 0; p < PARTITIONS; p++) begin
         logic room_short;
         room_short = i_head_read[p] ? !room_two_r : !room_one_r;
-        if (!i_part_waiting[p] || (tokens_r[p] == 4'd0) || (grant_new && grant_onehot[p]) ||
-            (pointer_move && (room_short || i_part_blocked[p]))) begin
+        if (!i_part_waiting[p] || (tokens_r[p] == 4'd0) || (grant_any && grant_onehot[p]) ||
+            (pointer_move && !i_first_valid[p] && (room_short || i_part_blocked[p]))) begin
           bypass_r[p] <= '0;
         end else if (pointer_move) begin
           bypass_r[p] <= bypass_r[p] + BYPASS_W'(1);
@@ -256,9 +275,12 @@ module dbl_ingress_arb
     grant_new |-> room_r >= (grant_read ? ROOM_W'(2) : ROOM_W'(1)));
 
   a_grant_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_new |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> $onehot(
       grant_onehot
   ) && ((grant_onehot & eligible) == grant_onehot));
+
+  a_first_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_first_replay & ~i_first_valid) == '0);
 `endif
 
 endmodule

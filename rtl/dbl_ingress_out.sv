@@ -9,22 +9,18 @@ module dbl_ingress_out
     input logic i_clk,
     input logic i_rst_n,
 
-    // Grant
-    input logic                   i_grant_valid,
-    input slot_t                  i_grant_slot,
-    input logic  [POOL_SLOTS-1:0] i_grant_slot_onehot,
+    // Grant and its slot
+    input  logic                        i_grant_valid,
+    input  logic  [PARTITIONS-1:0]      i_grant_onehot,
+    input  logic                        i_grant_replay,
+    input  slot_t                       i_grant_slot,
+    input  logic  [  POOL_SLOTS-1:0]    i_grant_slot_onehot,
+    output logic                        o_ready,
 
-    // Replays from the trackers
-    input  logic        i_replay_valid,
-    output logic        o_replay_ready,
-    input  slot_t       i_replay_slot,
-    input  trk_t        i_replay_trk,
-    input  logic  [1:0] i_replay_gen,
-    input  logic        i_replay_err,
-
-    // Internal operation taken
-    input logic  i_int_take,
-    input slot_t i_int_slot,
+    // Replay fields per partition
+    input  trk_t  [PARTITIONS-1:0]      i_replay_trk,
+    input  logic  [PARTITIONS-1:0][1:0] i_replay_gen,
+    input  logic  [PARTITIONS-1:0]      i_replay_err,
 
     // Slot table read
     output logic [POOL_SLOTS-1:0] o_read_onehot,
@@ -43,14 +39,6 @@ module dbl_ingress_out
   typedef logic [POOL_SLOTS-1:0] slot_vec_t;
 
   // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-
-  function automatic slot_vec_t decode_slot(slot_t slot);
-    decode_slot = slot_vec_t'(1) << slot;
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
 
@@ -64,28 +52,35 @@ module dbl_ingress_out
   // Record
   // ---------------------------------------------------------------------------
 
-  logic replay_take;
-  logic take;
-  logic leave;
-  req_t record;
+  logic       take;
+  logic       leave;
+  req_t       record;
+  trk_t       replay_trk;
+  logic [1:0] replay_gen;
+  logic       replay_err;
 
-  assign replay_take   = i_replay_valid && o_replay_ready;
-  assign take          = replay_take || i_grant_valid || i_int_take;
+  assign take          = i_grant_valid;
   assign leave         = out_valid_r && i_adm_ready;
-  // The grant is empty while a replay or an internal operation is taken, and
-  // an internal operation waits while a replay is offered, so the three
-  // selects are merged.
-  assign o_read_onehot = i_grant_slot_onehot | (i_replay_valid ? decode_slot(i_replay_slot) : '0) |
-                         (i_int_take ? decode_slot(i_int_slot) : '0);
+  assign o_read_onehot = i_grant_slot_onehot;
+
+  always_comb begin
+    replay_trk = '0;
+    replay_gen = '0;
+    replay_err = 1'b0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      replay_trk |= i_replay_trk[p] & {TRK_W{i_grant_onehot[p]}};
+      replay_gen |= i_replay_gen[p] & {2{i_grant_onehot[p]}};
+      replay_err |= i_replay_err[p] && i_grant_onehot[p];
+    end
+  end
 
   always_comb begin
     record        = i_read_req;
-    record.slot   = i_grant_slot | (i_replay_valid ? i_replay_slot : '0) |
-                    (i_int_take ? i_int_slot : '0);
-    record.replay = i_replay_valid;
-    record.trk    = i_replay_valid ? i_replay_trk : '0;
-    record.gen    = i_replay_valid ? i_replay_gen : '0;
-    record.err    = i_replay_valid && i_replay_err;
+    record.slot   = i_grant_slot;
+    record.replay = i_grant_replay;
+    record.trk    = i_grant_replay ? replay_trk : '0;
+    record.gen    = i_grant_replay ? replay_gen : '0;
+    record.err    = i_grant_replay && replay_err;
   end
 
   // ---------------------------------------------------------------------------
@@ -126,7 +121,7 @@ module dbl_ingress_out
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign o_replay_ready = run_r && !skid_valid_r;
+  assign o_ready        = run_r && !skid_valid_r;
   assign o_adm_valid    = out_valid_r;
   assign o_adm_req      = out_req_r;
 
@@ -141,19 +136,12 @@ module dbl_ingress_out
       o_adm_req
   ));
 
-  a_replay_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_replay_valid && !o_replay_ready |=> i_replay_valid && $stable(
-      i_replay_slot
-  ));
-
   a_grant_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grant_valid |-> o_replay_ready && !i_replay_valid && !i_int_take);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_valid |-> o_ready);
 
-  a_int_room :
+  a_grant_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_int_take |-> o_replay_ready && !i_replay_valid);
+    i_grant_valid |-> $onehot(i_grant_slot_onehot) && i_grant_slot_onehot[i_grant_slot]);
 `endif
 
 endmodule

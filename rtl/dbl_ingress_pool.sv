@@ -49,6 +49,10 @@ module dbl_ingress_pool
     output logic                   o_req_read,
     output logic  [POOL_SLOTS-1:0] o_addr_match,
 
+    // Partition of a replayed slot
+    input  slot_t i_replay_slot,
+    output part_t o_replay_part,
+
     // Slot table read
     output logic [POOL_SLOTS-1:0] o_slot_read,
     input  logic [POOL_SLOTS-1:0] i_read_onehot,
@@ -382,6 +386,7 @@ module dbl_ingress_pool
   assign o_req_read   = req_op == OP_READ;
   assign o_free       = free_r;
   assign o_malformed  = malformed_r;
+  assign o_replay_part = slot_part_r[i_replay_slot];
 
   assign o_walk_op_ready = walk_ready_r;
   assign o_walk_op_done  = walk_done_r;

@@ -26,7 +26,11 @@ module dbl_ingress_queue
     output logic [PARTITIONS-1:0] o_head_blocked,
     output logic [PARTITIONS-1:0] o_head_read,
 
-    // Grant
+    // Replay or internal operation admitted ahead of a partition's head
+    input logic  [PARTITIONS-1:0] i_first_valid,
+    input slot_t [PARTITIONS-1:0] i_first_slot,
+
+    // Grant of a new request, and the slot of any grant
     input  logic                   i_grant_valid,
     input  logic  [PARTITIONS-1:0] i_grant_onehot,
     output slot_t                  o_grant_slot,
@@ -81,15 +85,32 @@ module dbl_ingress_queue
   // Grant select
   // ---------------------------------------------------------------------------
 
+  // Each partition offers its replay or internal operation in place of its
+  // head, selected from registers ahead of the late grant.
   slot_t     grant_slot;
   slot_vec_t grant_slot_onehot;
+  slot_t     head_slot;
+  slot_vec_t head_slot_onehot;
+  slot_t     offer_slot        [PARTITIONS];
+  slot_vec_t offer_onehot      [PARTITIONS];
+
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      offer_slot[p]   = i_first_valid[p] ? i_first_slot[p] : queue_head_r[p];
+      offer_onehot[p] = i_first_valid[p] ? decode_slot(i_first_slot[p]) : head_onehot_r[p];
+    end
+  end
 
   always_comb begin
     grant_slot        = '0;
     grant_slot_onehot = '0;
+    head_slot         = '0;
+    head_slot_onehot  = '0;
     for (int p = 0; p < PARTITIONS; p++) begin
-      grant_slot |= queue_head_r[p] & {SLOT_W{i_grant_onehot[p]}};
-      grant_slot_onehot |= head_onehot_r[p] & {POOL_SLOTS{i_grant_onehot[p]}};
+      grant_slot |= offer_slot[p] & {SLOT_W{i_grant_onehot[p]}};
+      grant_slot_onehot |= offer_onehot[p] & {POOL_SLOTS{i_grant_onehot[p]}};
+      head_slot |= queue_head_r[p] & {SLOT_W{i_grant_onehot[p]}};
+      head_slot_onehot |= head_onehot_r[p] & {POOL_SLOTS{i_grant_onehot[p]}};
     end
   end
 
@@ -110,7 +131,7 @@ module dbl_ingress_queue
   assign match      = pending_r & youngest_r & i_addr_match;
   assign match_any  = |match;
   assign match_slot = encode_slot(match);
-  assign granted    = i_grant_valid ? grant_slot_onehot : '0;
+  assign granted    = i_grant_valid ? head_slot_onehot : '0;
 
   // A match that is admitted in this cycle no longer blocks the new request.
   // The match is looked up per head ahead of the grant to keep the link short.
@@ -126,7 +147,7 @@ module dbl_ingress_queue
     succ_valid = |(granted & succ_valid_r);
     succ_slot  = '0;
     for (int s = 0; s < POOL_SLOTS; s++) begin
-      succ_slot |= slot_succ_r[s] & {SLOT_W{grant_slot_onehot[s]}};
+      succ_slot |= slot_succ_r[s] & {SLOT_W{head_slot_onehot[s]}};
     end
   end
 
@@ -274,7 +295,8 @@ module dbl_ingress_queue
 
   a_grant_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grant_valid |-> pending_r[grant_slot] && !blocked_r[grant_slot]);
+    i_grant_valid |-> pending_r[head_slot] && !blocked_r[head_slot] &&
+                      ((i_grant_onehot & i_first_valid) == '0));
 
   a_grant_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

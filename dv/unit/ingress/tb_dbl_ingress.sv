@@ -244,15 +244,20 @@ module tb;
   int            int_done_seen;
   int            readback_id;
 
-  // Replay request from the test sequence
-  bit            replay_req;
-  slot_t         replay_req_slot;
-  trk_t          replay_req_trk;
-  logic    [1:0] replay_req_gen;
-  bit            replay_req_err;
-  int            replays_pending;
+  // Replays to offer, and replays taken by the port but not yet admitted
+  typedef struct packed {
+    slot_t      slot;
+    trk_t       trk;
+    logic [1:0] gen;
+    logic       err;
+  } replay_t;
+
+  replay_t       replay_q        [$];
+  replay_t       replay_pend     [$];
+  replay_t       replay_cur;
   bit            replay_drop;
   int            new_at_replay;
+  int            replay_order[$];
   bit            req_hold;
 
   // Beat driver state
@@ -359,16 +364,16 @@ module tb;
       replay_valid = 1'b0;
       replay_drop  = 0;
     end
-    if (!replay_valid && replay_req) begin
+    if (!replay_valid && replay_q.size() > 0) begin
+      replay_cur   = replay_q.pop_front();
       replay_valid = 1'b1;
-      replay_slot  = replay_req_slot;
-      replay_trk   = replay_req_trk;
-      replay_gen   = replay_req_gen;
-      replay_err   = replay_req_err;
-      replay_req   = 0;
+      replay_slot  = replay_cur.slot;
+      replay_trk   = replay_cur.trk;
+      replay_gen   = replay_cur.gen;
+      replay_err   = replay_cur.err;
     end
     if (replay_valid && replay_ready) begin
-      replays_pending++;
+      replay_pend.push_back(replay_cur);
       replay_drop = 1;
     end
 
@@ -422,9 +427,12 @@ module tb;
       if (by_id[id].malformed) malformed_sent++;
     end
     cur_beat++;
+    // The next ID skips requests that are still live, such as those whose
+    // slots a test keeps for replays
     if (req_last) begin
       cur_active = 0;
       next_id    = (next_id + 1) % 256;
+      for (int n = 0; n < 256 && by_id[next_id].live; n++) next_id = (next_id + 1) % 256;
     end
   endtask
 
@@ -468,22 +476,31 @@ module tb;
       int_done_q.push_back('{due: cycle + rsp_delay, slot: adm_req.slot, beats: 0});
       return;
     end
-    check(!adm_stop, "no new request admitted while admission is stopped");
     if (adm_req.replay) begin
-      check(replays_pending > 0, "replay admitted after its handshake");
+      int at;
+      at = -1;
+      foreach (replay_pend[i]) if (at < 0 && replay_pend[i].slot == adm_req.slot) at = i;
+      check(at >= 0, "replay admitted after its handshake");
+      if (at < 0) return;
       check(
-          adm_req.slot == replay_req_slot && adm_req.trk == replay_req_trk &&
-            adm_req.gen == replay_req_gen && adm_req.err == replay_req_err,
+          adm_req.trk == replay_pend[at].trk && adm_req.gen == replay_pend[at].gen &&
+            adm_req.err == replay_pend[at].err,
           "replay fields from the replay port");
+      for (int i = 0; i < at; i++) begin
+        check(replay_pend[i].trk != adm_req.trk, $sformatf(
+              "replay of slot %0d overtakes an older replay of its entry", adm_req.slot));
+      end
+      replay_order.push_back(int'(adm_req.slot));
+      replay_pend.delete(at);
       check(
           id_of_slot[adm_req.slot] >= 0 && adm_req.id == id_t'(id_of_slot[adm_req.slot]) &&
             adm_req.addr == by_id[id_of_slot[adm_req.slot]].stim.addr,
           "replay record rebuilt from the slot");
-      replays_pending--;
       admitted_replay++;
       new_at_replay = admitted_new;
       return;
     end
+    check(!adm_stop, "no new request admitted while admission is stopped");
     check(by_id[id].live && !by_id[id].admitted, $sformatf("admitted id %0d is waiting", id));
     check(
         adm_req.op == by_id[id].stim.op && adm_req.addr == by_id[id].stim.addr &&
@@ -585,8 +602,8 @@ module tb;
     cur_active      = 0;
     room_used       = 0;
     readback_id     = -1;
-    replays_pending = 0;
-    replay_req      = 0;
+    replay_q.delete();
+    replay_pend.delete();
     replay_drop     = 0;
     req_hold        = 0;
     walk_addr_q.delete();
@@ -883,51 +900,144 @@ module tb;
     drain();
   endtask
 
+  function automatic replay_t mk_replay(int id, int trk);
+    replay_t r;
+    r.slot = by_id[id].slot;
+    r.trk  = trk_t'(trk);
+    r.gen  = 2'($urandom());
+    r.err  = 1'($urandom());
+    return r;
+  endfunction
+
+  // Live admitted requests of one domain, kept out of the response model so
+  // their slots stay allocated for replays
+  task automatic hold_slots(dom_t dom, int count, ref int ids[$], ref done_t kept[$]);
+    int base;
+    rsp_on = 0;
+    base = admitted_new;
+    for (int i = 0; i < count; i++) send_q.push_back(good_req(OP_WRITE, unique_addr(), dom));
+    wait_idle();
+    ids.delete();
+    for (int s = 0; s < EXP_SLOTS; s++) begin
+      if (id_of_slot[s] >= 0 && by_id[id_of_slot[s]].stim.dom == dom) ids.push_back(id_of_slot[s]);
+    end
+    check(ids.size() == count, $sformatf("%0d live slots of domain %0d", ids.size(), dom));
+    for (int i = done_q.size() - 1; i >= 0; i--) begin
+      if (id_of_slot[done_q[i].slot] >= 0 && by_id[id_of_slot[done_q[i].slot]].stim.dom == dom) begin
+        kept.push_back(done_q[i]);
+        done_q.delete(i);
+      end
+    end
+    rsp_on = 1;
+  endtask
+
   task automatic test_replay();
-    int id;
+    int ids7[$];
+    int ids12[$];
+    int ids13[$];
+    done_t kept[$];
     int base;
     int base_new;
-    // Admit a few requests and keep their slots
-    rsp_on = 0;
-    for (int i = 0; i < 3; i++) send_q.push_back(good_req(OP_WRITE, unique_addr(), 8'd7));
-    wait_idle();
-    id = -1;
-    for (int s = 0; s < EXP_SLOTS; s++) if (id_of_slot[s] >= 0 && id < 0) id = id_of_slot[s];
-    check(id >= 0, "a live slot to replay");
+    int base_grants;
+    int replays;
+    default_config();
+    hold_slots(8'd7, 3, ids7, kept);
 
-    // No credits and no room for new requests, replay goes anyway
+    // No entries and no room for new requests, a replay goes anyway
     credits_on = 0;
     part_max[8] = 1;
     adm_ready_pct = 0;
-    for (int i = 0; i < 4; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd8));
+    for (int i = 0; i < 4 + EXP_SPARE; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd8));
     wait_idle();
-    base            = admitted_replay;
-    replay_req_slot = by_id[id].slot;
-    replay_req_trk  = trk_t'(EXP_TRACKERS - 1);
-    replay_req_gen  = 2'd2;
-    replay_req_err  = 1'b1;
-    replay_req      = 1;
+    base = admitted_replay;
+    replay_q.push_back(mk_replay(ids7[0], EXP_TRACKERS - 1));
     wait_cycles(3);
     adm_ready_pct = 100;
     wait_cycles(10);
     check(admitted_replay == base + 1, "replay admitted while new requests wait");
-
-    // Replay ahead of backlogged new requests
-    part_max[8] = (TRK_W + 1)'(EXP_TRACKERS);
     credits_on = 1;
+    drain();
+    default_config();
+
+    // A replay goes ahead of its own partition's waiting requests
     adm_ready_pct = 0;
-    for (int i = 0; i < 4; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd10));
+    for (int i = 0; i < 4; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd7));
     wait_idle();
-    base           = admitted_replay;
-    base_new       = admitted_new;
-    replay_req_err = 1'b0;
-    replay_req_gen = 2'd1;
-    replay_req     = 1;
-    wait_cycles(2);
+    base        = admitted_replay;
+    base_grants = grants_of[7];
+    replay_q.push_back(mk_replay(ids7[1], 1));
+    wait_cycles(4);
     adm_ready_pct = 100;
-    wait_cycles(10);
-    check(admitted_replay == base + 1 && new_at_replay - base_new <= 2, $sformatf(
-          "replay ahead of waiting requests (%0d before it)", new_at_replay - base_new));
+    wait_cycles(12);
+    check(admitted_replay == base + 1, "replay of a partition with a backlog admitted");
+    drain();
+
+    // Replays of one partition take its turns only, weights 1 and 3
+    part_weight[1] = 4'd3;
+    replays  = admitted_replay;
+    base_grants = grants_of[1];
+    for (int n = 0; n < 600; n++) begin
+      if (replay_q.size() < 2 && replay_pend.size() < 4) begin
+        replay_q.push_back(mk_replay(ids7[n % 3], n % 3));
+      end
+      if (send_q.size() < 2) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd1));
+      if (n == 100) begin
+        base_grants = grants_of[1];
+        replays     = admitted_replay;
+      end
+      @(negedge clk);
+    end
+    begin
+      int reps;
+      int news;
+      reps = admitted_replay - replays;
+      news = grants_of[1] - base_grants;
+      $display("replay share: %0d replays of partition 7, %0d new requests of partition 1", reps,
+               news);
+      check(news * 100 >= (reps + news) * 65 && reps > 0, $sformatf(
+            "partition 1 got %0d of %0d grants beside replays", news, reps + news));
+    end
+    wait_cycles(20);
+    drain();
+    part_weight[1] = 4'd1;
+
+    // A refresh stop holds new requests only, replays still get turns
+    adm_stop = 1'b1;
+    wait_cycles(2);
+    base_new = admitted_new;
+    base     = admitted_replay;
+    for (int i = 0; i < 3; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd7));
+    replay_q.push_back(mk_replay(ids7[2], 2));
+    replay_q.push_back(mk_replay(ids7[0], 3));
+    wait_idle();
+    wait_cycles(20);
+    check(admitted_replay == base + 2 && admitted_new == base_new,
+          "replays admitted while admission is stopped");
+    adm_stop = 1'b0;
+    drain();
+
+    // Replays of one entry in two partitions keep their order. Partition 12
+    // is granted last, so the search starts after it and would reach 13 first.
+    hold_slots(8'd12, 1, ids12, kept);
+    hold_slots(8'd13, 1, ids13, kept);
+    send_q.push_back(good_req(OP_READ, unique_addr(), 8'd12));
+    wait_idle();
+    adm_ready_pct = 0;
+    for (int i = 0; i < 3; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd5));
+    wait_cycles(20);
+    replay_order.delete();
+    replay_q.push_back(mk_replay(ids12[0], 5));
+    replay_q.push_back(mk_replay(ids13[0], 5));
+    replay_q.push_back(mk_replay(ids7[1], 6));
+    wait_cycles(12);
+    adm_ready_pct = 100;
+    wait_cycles(20);
+    check(replay_order.size() == 3, $sformatf("%0d of 3 ordered replays admitted",
+                                              replay_order.size()));
+    drain();
+
+    // Give the kept slots back
+    foreach (kept[i]) done_q.push_back('{due: cycle + 1, slot: kept[i].slot, beats: kept[i].beats});
     drain();
     default_config();
   endtask
