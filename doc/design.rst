@@ -971,6 +971,12 @@ in the next cycle and a read can be set up in between. ``IRQ_STATUS.KEY_REQUEST`
 is set in every cycle in which ``i_key_request`` is high, so a clear while
 the request stays high has no effect.
 
+The partition minimums and maximums leave as registers (``o_part_min``,
+``o_part_max``) to both admission, which applies them to miss entries, and AR
+issue in ``dbl_mshr``, which applies them to trackers. A write is refused
+unless every maximum stays from 1 to ``TRACKERS`` and the minimums sum to at
+most ``TRACKERS - 1``, which ``a_quota_bounds`` and ``a_min_sum`` check.
+
 The region walker (``dbl_csr_walk``) receives the regions that a legal
 ``PART_REGIONS`` write removes, with the writing partition, and the
 ``i_walk_all`` pulse, which queues all 16 regions. A queued region waits in a

@@ -25,6 +25,7 @@ module dbl_csr
     output part_t   [   DOMAINS-1:0]          o_dom_part,
     output bitmap_t [PARTITIONS-1:0]          o_part_bitmap,
     output logic    [PARTITIONS-1:0][    3:0] o_part_weight,
+    // Partition quota, read by admission and by AR issue
     output logic    [PARTITIONS-1:0][TRK_W:0] o_part_min,
     output logic    [PARTITIONS-1:0][TRK_W:0] o_part_max,
     output waycnt_t                           o_usable_ways,
@@ -651,6 +652,21 @@ module dbl_csr
   a_min_le_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     part_min_r[part_sel] <= part_max_r[part_sel]);
+
+  // Every maximum stays within the trackers, so admission's entry limit of
+  // MAX plus the spare miss entries never passes MISS_ENTRIES
+  logic quota_bounds_ok;
+
+  always_comb begin
+    quota_bounds_ok = 1'b1;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      quota_bounds_ok &= (part_max_r[p] != '0) && (part_max_r[p] <= quota_t'(TRACKERS)) &&
+                         (part_min_r[p] <= part_max_r[p]);
+    end
+  end
+
+  a_quota_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quota_bounds_ok);
 
   a_key_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_key_wr |-> o_key_word <= 3'd5);

@@ -129,6 +129,9 @@
 #define DBL_PART_REGIONS_REGIONS_MASK   0x0000FFFFu
 #define DBL_PART_WEIGHT_WEIGHT_SHIFT    0u
 #define DBL_PART_WEIGHT_WEIGHT_MASK     0x0000000Fu
+// MIN reserves trackers at AR issue and miss entries at admission. MAX bounds
+// trackers, and miss entries at MAX plus the miss entries the build has beyond
+// its trackers. The minimums sum to at most the trackers less one.
 #define DBL_PART_MIN_MIN_SHIFT          0u
 #define DBL_PART_MIN_MIN_MASK           0x0000003Fu
 #define DBL_PART_MAX_MAX_SHIFT          0u

@@ -451,6 +451,23 @@ module tb;
     ok &= (int'(usable_ways) == m_usable) && (int'(reloc_attempts) == m_reloc);
     ok &= (int'(tie_skew1) == m_tie) && (conflict_threshold == m_threshold);
     check(ok, {"table outputs ", where});
+    check_quota(where);
+  endtask
+
+  // Admission and AR issue rely on these bounds of the quota outputs: every
+  // maximum from 1 to TRACKERS, so the entry limit stays within the miss
+  // entries, and the minimums summing to at most TRACKERS - 1
+  task automatic check_quota(string where);
+    int sum;
+    bit ok;
+    sum = 0;
+    ok  = 1;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      sum += int'(part_min[p]);
+      ok &= (part_max[p] >= 1) && (int'(part_max[p]) <= EXP_TRACKERS) && (part_min[p] <= part_max[p]);
+    end
+    ok &= sum <= EXP_TRACKERS - 1;
+    check(ok, {"quota bounds ", where});
   endtask
 
   // ---------------------------------------------------------------------------
