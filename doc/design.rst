@@ -90,9 +90,9 @@ slot is admitted.
 
 An internal Clean-Invalidate of the region walker (``i_walk_op_*``) takes a
 pool slot of its own and waits in a four-entry queue beside the partition
-queues. It is charged one miss entry of the partition that ``DOMAIN_PART``
-gives its domain when the walker hands it over, and it is granted in that
-partition's turn. It takes no response room and never joins the same-address
+queues, whose head is a register that arbitration reads. It is charged one
+miss entry of the partition that ``DOMAIN_PART`` gives its domain when the
+walker hands it over, and it is granted in that partition's turn. It takes no response room and never joins the same-address
 order. Its slot is flagged in ``o_slot_internal`` until ``dbl_data`` reports
 it done, and the release pulses ``o_walk_op_done``.
 

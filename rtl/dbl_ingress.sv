@@ -100,12 +100,12 @@ module dbl_ingress
   logic      int_valid;
   slot_t     int_slot;
   part_t     int_part;
+  part_vec_t int_onehot;
   logic      int_take;
   part_t     replay_part;
 
   // Grant and entry quota
   logic      grant_valid;
-  logic      grant_new;
   logic      grant_replay;
   part_vec_t grant_onehot;
   logic      int_ok;
@@ -131,6 +131,7 @@ module dbl_ingress
       .o_int_valid     (int_valid),
       .o_int_slot      (int_slot),
       .o_int_part      (int_part),
+      .o_int_onehot    (int_onehot),
       .i_int_take      (int_take),
       .o_slot_internal (o_slot_internal),
       .i_dom_part      (i_dom_part),
@@ -202,7 +203,7 @@ module dbl_ingress
   part_vec_t int_ready;
 
   // A partition's replay goes first, then an internal operation charged to it
-  assign int_ready = int_valid && int_ok ? part_vec_t'(1) << int_part : '0;
+  assign int_ready = (int_valid && int_ok) ? int_onehot : '0;
   assign first_valid = replay_ready_part | int_ready;
 
   always_comb begin
@@ -227,7 +228,7 @@ module dbl_ingress
       .o_head_read        (head_read),
       .i_first_valid      (first_valid),
       .i_first_slot       (first_slot),
-      .i_grant_valid      (grant_new),
+      .i_grant_valid      (grant_valid),
       .i_grant_onehot     (grant_onehot),
       .o_grant_slot       (grant_slot),
       .o_grant_slot_onehot(grant_slot_onehot),
@@ -309,7 +310,6 @@ module dbl_ingress
       .i_rsp_done_beats(i_rsp_done.beats),
       .o_grant_valid   (grant_valid),
       .o_grant_onehot  (grant_onehot),
-      .o_grant_new     (grant_new),
       .o_grant_replay  (grant_replay),
       .o_grant_int     (int_take)
   );

@@ -41,7 +41,6 @@ module dbl_ingress_arb
     // Grant, and what it admits
     output logic                  o_grant_valid,
     output logic [PARTITIONS-1:0] o_grant_onehot,
-    output logic                  o_grant_new,
     output logic                  o_grant_replay,
     output logic                  o_grant_int
 );
@@ -78,6 +77,8 @@ module dbl_ingress_arb
   logic                            grant_replay;
   part_vec_t                       grant_onehot;
   logic                            grant_read;
+  logic                            grant_one;
+  logic                            grant_two;
 
   // ---------------------------------------------------------------------------
   // Response room
@@ -98,11 +99,11 @@ module dbl_ingress_arb
   end
 
   always_comb begin
-    if (!grant_new) begin
+    if (!grant_one && !grant_two) begin
       room_nxt      = room_base;
       room_one_pick = room_least[1];
       room_two_pick = room_least[2];
-    end else if (grant_read) begin
+    end else if (grant_two) begin
       room_nxt      = room_base - ROOM_W'(2);
       room_one_pick = room_least[3];
       room_two_pick = room_least[4];
@@ -190,6 +191,10 @@ module dbl_ingress_arb
   assign grant_replay = grant_any && (|(grant_onehot & i_first_replay));
   assign grant_new    = grant_any && !grant_first;
   assign grant_read   = |(grant_onehot & i_head_read);
+
+  // Room taken by the grant, from masks known ahead of it
+  assign grant_one    = grant_enable && (|(grant_onehot & ~i_first_valid & ~i_head_read));
+  assign grant_two    = grant_enable && (|(grant_onehot & ~i_first_valid & i_head_read));
   assign pointer_move = grant_any && !grant_replay && !i_charge_reserved;
 
   always_ff @(posedge i_clk) begin
@@ -217,7 +222,6 @@ module dbl_ingress_arb
 
   assign o_grant_valid  = grant_any;
   assign o_grant_onehot = grant_onehot;
-  assign o_grant_new    = grant_new;
   assign o_grant_replay = grant_replay;
   assign o_grant_int    = grant_any && grant_first && !grant_replay;
 
@@ -273,6 +277,10 @@ module dbl_ingress_arb
   a_room_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_new |-> room_r >= (grant_read ? ROOM_W'(2) : ROOM_W'(1)));
+
+  a_room_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (grant_one || grant_two) == grant_new && (grant_two == (grant_new && grant_read)));
 
   a_grant_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> $onehot(

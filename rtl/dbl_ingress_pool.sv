@@ -34,6 +34,7 @@ module dbl_ingress_pool
     output logic                  o_int_valid,
     output slot_t                 o_int_slot,
     output part_t                 o_int_part,
+    output logic [PARTITIONS-1:0] o_int_onehot,
     input  logic                  i_int_take,
     output logic [POOL_SLOTS-1:0] o_slot_internal,
 
@@ -297,6 +298,7 @@ module dbl_ingress_pool
 
   logic              int_full;
   logic              int_empty;
+  logic              int_load;
   logic [INT_W-1:0]  int_head;
   logic [WALK_W-1:0] int_count;
   part_t             walk_part;
@@ -312,11 +314,38 @@ module dbl_ingress_pool
       .i_push (walk_take),
       .i_data ({walk_slot_r, walk_part}),
       .o_full (int_full),
-      .i_pop  (i_int_take),
+      .i_pop  (int_load),
       .o_data (int_head),
       .o_empty(int_empty),
       .o_count(int_count)
   );
+
+  // The operation offered to arbitration sits in a register behind the queue,
+  // because the queue's read select is too slow for the grant path.
+  logic                  head_valid_r;
+  slot_t                 head_slot_r;
+  part_t                 head_part_r;
+  logic [PARTITIONS-1:0] head_onehot_r;
+
+  assign int_load = !int_empty && (!head_valid_r || i_int_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (int_load) begin
+      head_valid_r <= 1'b1;
+    end else if (i_int_take) begin
+      head_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (int_load) begin
+      head_slot_r   <= int_head[INT_W-1:PART_W];
+      head_part_r   <= int_head[PART_W-1:0];
+      head_onehot_r <= PARTITIONS'(1) << int_head[PART_W-1:0];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Slot table
@@ -390,9 +419,10 @@ module dbl_ingress_pool
 
   assign o_walk_op_ready = walk_ready_r;
   assign o_walk_op_done  = walk_done_r;
-  assign o_int_valid     = !int_empty;
-  assign o_int_slot      = int_head[INT_W-1:PART_W];
-  assign o_int_part      = int_head[PART_W-1:0];
+  assign o_int_valid     = head_valid_r;
+  assign o_int_slot      = head_slot_r;
+  assign o_int_part      = head_part_r;
+  assign o_int_onehot    = head_onehot_r;
   assign o_slot_internal = internal_r;
 
   // ---------------------------------------------------------------------------

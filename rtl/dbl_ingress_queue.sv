@@ -30,7 +30,8 @@ module dbl_ingress_queue
     input logic  [PARTITIONS-1:0] i_first_valid,
     input slot_t [PARTITIONS-1:0] i_first_slot,
 
-    // Grant of a new request, and the slot of any grant
+    // Grant, a new request where the partition offers no replay or internal
+    // operation, and the slot of any grant
     input  logic                   i_grant_valid,
     input  logic  [PARTITIONS-1:0] i_grant_onehot,
     output slot_t                  o_grant_slot,
@@ -93,6 +94,10 @@ module dbl_ingress_queue
   slot_vec_t head_slot_onehot;
   slot_t     offer_slot        [PARTITIONS];
   slot_vec_t offer_onehot      [PARTITIONS];
+  part_vec_t grant_new;
+
+  // The early offer mask keeps the kind of grant off the late grant path
+  assign grant_new = i_grant_valid ? (i_grant_onehot & ~i_first_valid) : '0;
 
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
@@ -109,8 +114,8 @@ module dbl_ingress_queue
     for (int p = 0; p < PARTITIONS; p++) begin
       grant_slot |= offer_slot[p] & {SLOT_W{i_grant_onehot[p]}};
       grant_slot_onehot |= offer_onehot[p] & {POOL_SLOTS{i_grant_onehot[p]}};
-      head_slot |= queue_head_r[p] & {SLOT_W{i_grant_onehot[p]}};
-      head_slot_onehot |= head_onehot_r[p] & {POOL_SLOTS{i_grant_onehot[p]}};
+      head_slot |= queue_head_r[p] & {SLOT_W{grant_new[p]}};
+      head_slot_onehot |= head_onehot_r[p] & {POOL_SLOTS{grant_new[p]}};
     end
   end
 
@@ -124,14 +129,12 @@ module dbl_ingress_queue
   logic      link;
   slot_vec_t granted;
   part_vec_t head_match;
-  logic      succ_valid;
-  slot_t     succ_slot;
   slot_vec_t unblock;
 
   assign match      = pending_r & youngest_r & i_addr_match;
   assign match_any  = |match;
   assign match_slot = encode_slot(match);
-  assign granted    = i_grant_valid ? head_slot_onehot : '0;
+  assign granted    = head_slot_onehot;
 
   // A match that is admitted in this cycle no longer blocks the new request.
   // The match is looked up per head ahead of the grant to keep the link short.
@@ -141,17 +144,32 @@ module dbl_ingress_queue
     end
   end
 
-  assign link = i_first && match_any && !(i_grant_valid && (|(i_grant_onehot & head_match)));
+  assign link = i_first && match_any && !(|(grant_new & head_match));
+
+  // The successor of each head is decoded from registers, so the late grant
+  // only selects the slot it releases.
+  slot_vec_t head_succ_onehot[PARTITIONS];
 
   always_comb begin
-    succ_valid = |(granted & succ_valid_r);
-    succ_slot  = '0;
-    for (int s = 0; s < POOL_SLOTS; s++) begin
-      succ_slot |= slot_succ_r[s] & {SLOT_W{head_slot_onehot[s]}};
+    for (int p = 0; p < PARTITIONS; p++) begin
+      logic  succ_valid;
+      slot_t succ_slot;
+
+      succ_valid = |(head_onehot_r[p] & succ_valid_r);
+      succ_slot  = '0;
+      for (int s = 0; s < POOL_SLOTS; s++) begin
+        succ_slot |= slot_succ_r[s] & {SLOT_W{head_onehot_r[p][s]}};
+      end
+      head_succ_onehot[p] = succ_valid ? decode_slot(succ_slot) : '0;
     end
   end
 
-  assign unblock = succ_valid ? decode_slot(succ_slot) : '0;
+  always_comb begin
+    unblock = '0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      unblock |= head_succ_onehot[p] & {POOL_SLOTS{grant_new[p]}};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -203,7 +221,7 @@ module dbl_ingress_queue
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
       enq_onehot[p] = i_last && (i_req_part == part_t'(p));
-      grant_last[p] = i_grant_valid && i_grant_onehot[p] && head_is_tail[p];
+      grant_last[p] = grant_new[p] && head_is_tail[p];
       link_ok[p]    = queue_valid_r[p] && !grant_last[p];
     end
 
@@ -232,7 +250,7 @@ module dbl_ingress_queue
       end
     end else begin
       for (int p = 0; p < PARTITIONS; p++) begin
-        if (i_grant_valid && i_grant_onehot[p]) begin
+        if (grant_new[p]) begin
           if (head_is_tail[p]) begin
             queue_valid_r[p] <= 1'b0;
           end else begin
@@ -242,9 +260,9 @@ module dbl_ingress_queue
         end
         // The one-hot head loads the new slot whenever it may become the head.
         // This keeps the late request partition out of its wide load enable.
-        if (!queue_valid_r[p] || (i_grant_valid && i_grant_onehot[p] && head_is_tail[p])) begin
+        if (!queue_valid_r[p] || (grant_new[p] && head_is_tail[p])) begin
           head_onehot_r[p] <= decode_slot(i_beat_slot);
-        end else if (i_grant_valid && i_grant_onehot[p]) begin
+        end else if (grant_new[p]) begin
           head_onehot_r[p] <= decode_slot(slot_next_r[queue_head_r[p]]);
         end
         if (enq_onehot[p]) begin
@@ -295,12 +313,11 @@ module dbl_ingress_queue
 
   a_grant_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grant_valid |-> pending_r[head_slot] && !blocked_r[head_slot] &&
-                      ((i_grant_onehot & i_first_valid) == '0));
+    (grant_new != '0) |-> pending_r[head_slot] && !blocked_r[head_slot]);
 
   a_grant_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grant_valid |-> (i_grant_onehot & queue_valid_r) == i_grant_onehot);
+    (grant_new & ~queue_valid_r) == '0);
 
   a_head_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) heads_match);

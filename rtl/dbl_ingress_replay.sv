@@ -58,6 +58,7 @@ module dbl_ingress_replay
   logic      [PARTITIONS-1:0][1:0] buf_gen_r;
   part_vec_t                  buf_err_r;
   part_vec_t                  buf_dep_r  [PARTITIONS];
+  part_vec_t                  ready_r;
 
   // ---------------------------------------------------------------------------
   // Input register to partition buffer
@@ -85,18 +86,31 @@ module dbl_ingress_replay
     end
   end
 
+  // The replays that may be admitted are registered, so the dependency check
+  // stays out of the arbitration path.
+  part_vec_t buf_valid_nxt;
+  part_vec_t buf_dep_nxt [PARTITIONS];
+  part_vec_t ready_nxt;
+
+  always_comb begin
+    buf_valid_nxt = (buf_valid_r & ~taken) | move_onehot;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      buf_dep_nxt[p] = move_onehot[p] ? same_entry : (buf_dep_r[p] & ~taken);
+      ready_nxt[p]   = buf_valid_nxt[p] && !(|(buf_dep_nxt[p] & buf_valid_nxt));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r  <= 1'b0;
       buf_valid_r <= '0;
+      ready_r     <= '0;
       for (int p = 0; p < PARTITIONS; p++) buf_dep_r[p] <= '0;
     end else begin
       if (o_replay_ready) in_valid_r <= i_replay_valid;
-      buf_valid_r <= (buf_valid_r & ~taken) | move_onehot;
-      for (int p = 0; p < PARTITIONS; p++) begin
-        if (move_onehot[p]) buf_dep_r[p] <= same_entry;
-        else buf_dep_r[p] <= buf_dep_r[p] & ~taken;
-      end
+      buf_valid_r <= buf_valid_nxt;
+      ready_r     <= ready_nxt;
+      for (int p = 0; p < PARTITIONS; p++) buf_dep_r[p] <= buf_dep_nxt[p];
     end
   end
 
@@ -122,12 +136,7 @@ module dbl_ingress_replay
   // Outputs
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    for (int p = 0; p < PARTITIONS; p++) begin
-      o_ready_part[p] = buf_valid_r[p] && !(|(buf_dep_r[p] & buf_valid_r));
-    end
-  end
-
+  assign o_ready_part = ready_r;
   assign o_slot  = buf_slot_r;
   assign o_trk   = buf_trk_r;
   assign o_gen   = buf_gen_r;
@@ -148,6 +157,18 @@ module dbl_ingress_replay
   a_take_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_take_valid |-> $onehot(i_take_onehot) && ((i_take_onehot & o_ready_part) == i_take_onehot));
+
+  logic ready_ok;
+
+  always_comb begin
+    ready_ok = 1'b1;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      if (ready_r[p] != (buf_valid_r[p] && !(|(buf_dep_r[p] & buf_valid_r)))) ready_ok = 1'b0;
+    end
+  end
+
+  a_ready_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_ok);
 
   a_dep_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
