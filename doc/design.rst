@@ -824,8 +824,9 @@ unmet minimums is registered a cycle ahead from the held counts and a
 registered copy of the minimums, with the returns of that cycle added. The
 charge of that cycle is taken off only when its partition was below its
 minimum, so the sum in use is never below the true one, which
-``a_reserve_safe`` checks. Shared entries wait two cycles after a minimum
-changes.
+``a_reserve_safe`` checks. The minimums and maximums are copied into
+registers at the unit border, so a write reaches the quota one cycle later,
+and shared entries wait for two cycles after the copy of a minimum changes.
 
 A partition offers its replay first, then an internal operation charged to
 it, then its queue head. A partition with a replay or an internal operation
@@ -880,10 +881,10 @@ and neither ``i_part_hold`` nor ``i_adm_stop`` applies to it. A waiting
 partition that holds grants is passed over by fewer than ``PARTITIONS``
 shared grants made while it is eligible, which ``a_bypass_bound`` of
 ``dbl_ingress_arb`` checks. Eligibility is registered one cycle ahead, so an
-entry return or a change of a maximum takes effect one cycle late. Apart from
-the quota rule of the interface specification, admission grants only while
-at least one entry is free, so a minimum raised at run time never takes the
-count past ``MISS_ENTRIES``. A skid register behind ``o_adm_req`` keeps
+entry return takes effect one cycle late and a change of a maximum two
+cycles late. Apart from the quota rule of the interface specification,
+admission grants only while at least one entry is free, so a minimum raised
+at run time never takes the count past ``MISS_ENTRIES``. A skid register behind ``o_adm_req`` keeps
 ``i_adm_ready`` out of the arbitration path.
 
 A replay buffer is refilled in the cycle after its replay is granted, so one

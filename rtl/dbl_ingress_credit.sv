@@ -87,18 +87,21 @@ module dbl_ingress_credit
   reserve_t                   reserve_r;
   logic                       reserve_down_r;
   quota_t    [PARTITIONS-1:0] min_r;
-  logic                       min_changed_r;
+  quota_t    [PARTITIONS-1:0] max_r;
+  quota_t    [PARTITIONS-1:0] min_prev_r;
 
   // ---------------------------------------------------------------------------
   // Unmet minimums
   // ---------------------------------------------------------------------------
 
-  // The sum of unmet minimums is registered a cycle early from the registered
-  // minimums. It adds the returns of its cycle exactly but not the charge,
-  // which reserve_down_r takes off only when the charged partition was below
-  // its minimum, so the reserve in use is never below the true one and the lag
-  // can only delay a grant. Shared entries wait two cycles after a minimum
-  // changes, until the sum has seen it.
+  // The minimums and maximums are copied into registers at the unit border,
+  // because unit layout times them as inputs. A write therefore reaches the
+  // quota a cycle later. The sum of unmet minimums is registered a cycle early.
+  // It adds the returns of its cycle exactly but not the charge, which
+  // reserve_down_r takes off only when the charged partition was below its
+  // minimum, so the reserve in use is never below the true one and the lag can
+  // only delay a grant. Shared entries wait while a changed minimum is newer
+  // than the sum.
   reserve_t  reserve_sum;
   reserve_t  reserve_up;
   logic      min_changed;
@@ -109,8 +112,8 @@ module dbl_ingress_credit
   always_comb begin
     reserve_sum = '0;
     for (int p = 0; p < PARTITIONS; p++) begin
-      below_min[p] = held_r[p] < held_t'(i_part_min[p]);
-      below_max[p] = held_r[p] < held_t'(i_part_max[p]) + held_t'(SPARE_ENTRIES);
+      below_min[p] = held_r[p] < held_t'(min_r[p]);
+      below_max[p] = held_r[p] < held_t'(max_r[p]) + held_t'(SPARE_ENTRIES);
       if (held_r[p] < held_t'(min_r[p])) begin
         reserve_sum += reserve_t'(min_r[p]) - reserve_t'(held_r[p]);
       end
@@ -138,7 +141,7 @@ module dbl_ingress_credit
     end
   end
 
-  assign min_changed = (i_part_min != min_r) || min_changed_r;
+  assign min_changed = min_r != min_prev_r;
   assign free_wide   = reserve_t'(free_r) + reserve_t'(reserve_down_r);
 
   // ---------------------------------------------------------------------------
@@ -167,8 +170,8 @@ module dbl_ingress_credit
       logic shared_ok_above;
 
       under_max = below_max[p];
-      under_max_next = (held_r[p] + held_t'(1)) < held_t'(i_part_max[p]) + held_t'(SPARE_ENTRIES);
-      below_min_next = (held_r[p] + held_t'(1)) < held_t'(i_part_min[p]);
+      under_max_next = (held_r[p] + held_t'(1)) < held_t'(max_r[p]) + held_t'(SPARE_ENTRIES);
+      below_min_next = (held_r[p] + held_t'(1)) < held_t'(min_r[p]);
       shared_ok = !min_changed && (free_wide > reserve_r);
       shared_ok_self = !min_changed &&
                        (free_wide + reserve_t'(below_min[p]) > reserve_r + reserve_t'(1));
@@ -224,7 +227,8 @@ module dbl_ingress_credit
       reserve_r       <= '0;
       reserve_down_r  <= 1'b0;
       min_r           <= '0;
-      min_changed_r   <= 1'b1;
+      max_r           <= {PARTITIONS{quota_t'(TRACKERS)}};
+      min_prev_r      <= '0;
     end else begin
       for (int p = 0; p < PARTITIONS; p++) begin
         held_r[p] <= held_r[p]
@@ -251,7 +255,8 @@ module dbl_ingress_credit
       reserve_r       <= reserve_sum + reserve_up;
       reserve_down_r  <= i_charge_valid && charge_below;
       min_r           <= i_part_min;
-      min_changed_r   <= i_part_min != min_r;
+      max_r           <= i_part_max;
+      min_prev_r      <= min_r;
     end
   end
 
@@ -275,8 +280,8 @@ module dbl_ingress_credit
     reserve_true = '0;
     for (int p = 0; p < PARTITIONS; p++) begin
       held_sum += held_r[p];
-      if (held_r[p] < held_t'(i_part_min[p])) begin
-        reserve_true += reserve_t'(i_part_min[p]) - reserve_t'(held_r[p]);
+      if (held_r[p] < held_t'(min_r[p])) begin
+        reserve_true += reserve_t'(min_r[p]) - reserve_t'(held_r[p]);
       end
     end
   end
