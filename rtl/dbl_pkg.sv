@@ -43,9 +43,10 @@ package dbl_pkg;
   localparam int unsigned BANKS       = 4;
   localparam int unsigned LINE_BEATS  = 2;
 
-  // Response room in beats: two per tracker plus the hit pipeline. It covers
-  // the miss entries while admission grants no more than TRACKERS of them.
-  localparam int unsigned RSP_ROOM    = 2 * TRACKERS + 32;
+  // Response room in beats: two per miss entry plus the hits between the
+  // decision and the port
+  localparam int unsigned HIT_ROOM    = 32;
+  localparam int unsigned RSP_ROOM    = 2 * MISS_ENTRIES + HIT_ROOM;
 
   // ---------------------------------------------------------------------------
   // Widths

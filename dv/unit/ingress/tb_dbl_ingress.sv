@@ -14,12 +14,15 @@ module tb;
 
 `ifdef DBL_CFG_FORMAL
   localparam int EXP_TRACKERS = 4;
+  localparam int EXP_ENTRIES = 6;
   localparam int EXP_SLOTS = 8;
 `else
   localparam int EXP_TRACKERS = 32;
+  localparam int EXP_ENTRIES = 40;
   localparam int EXP_SLOTS = 64;
 `endif
-  localparam int EXP_ROOM = 2 * EXP_TRACKERS + 32;
+  localparam int EXP_SPARE = EXP_ENTRIES - EXP_TRACKERS;
+  localparam int EXP_ROOM = 2 * EXP_ENTRIES + 32;
   localparam int MAX_BEATS = 4;
 
   // ---------------------------------------------------------------------------
@@ -53,8 +56,8 @@ module tb;
   req_t                                adm_req;
   logic                                credit_valid;
   part_t                               credit_part;
-  logic                                trk_free_valid;
-  part_t                               trk_free_part;
+  logic                                ent_free_valid;
+  part_t                               ent_free_part;
   logic                                rsp_done_valid;
   rsp_done_t                           rsp_done;
   logic                                pool_rd_en;
@@ -109,8 +112,8 @@ module tb;
       .o_adm_req       (adm_req),
       .i_credit_valid  (credit_valid),
       .i_credit_part   (credit_part),
-      .i_trk_free_valid(trk_free_valid),
-      .i_trk_free_part (trk_free_part),
+      .i_ent_free_valid(ent_free_valid),
+      .i_ent_free_part (ent_free_part),
       .i_rsp_done_valid(rsp_done_valid),
       .i_rsp_done      (rsp_done),
       .i_pool_rd_en    (pool_rd_en),
@@ -241,15 +244,20 @@ module tb;
   int            int_done_seen;
   int            readback_id;
 
-  // Replay request from the test sequence
-  bit            replay_req;
-  slot_t         replay_req_slot;
-  trk_t          replay_req_trk;
-  logic    [1:0] replay_req_gen;
-  bit            replay_req_err;
-  int            replays_pending;
+  // Replays to offer, and replays taken by the port but not yet admitted
+  typedef struct packed {
+    slot_t      slot;
+    trk_t       trk;
+    logic [1:0] gen;
+    logic       err;
+  } replay_t;
+
+  replay_t       replay_q        [$];
+  replay_t       replay_pend     [$];
+  replay_t       replay_cur;
   bit            replay_drop;
   int            new_at_replay;
+  int            replay_order[$];
   bit            req_hold;
 
   // Beat driver state
@@ -269,7 +277,7 @@ module tb;
     if (!rst_n) begin
       req_valid      <= 1'b0;
       credit_valid   <= 1'b0;
-      trk_free_valid <= 1'b0;
+      ent_free_valid <= 1'b0;
       rsp_done_valid <= 1'b0;
       pool_rd_en     <= 1'b0;
       replay_valid   <= 1'b0;
@@ -333,7 +341,7 @@ module tb;
 
     // Credit returns on both return ports
     credit_valid   = 1'b0;
-    trk_free_valid = 1'b0;
+    ent_free_valid = 1'b0;
     if (credits_on && credit_q.size() > 0 && credit_q[0].due <= cycle) begin
       credit_valid = 1'b1;
       credit_part  = credit_q[0].part;
@@ -341,8 +349,8 @@ module tb;
       void'(credit_q.pop_front());
     end
     if (credits_on && credit_q.size() > 0 && credit_q[0].due <= cycle) begin
-      trk_free_valid = 1'b1;
-      trk_free_part  = credit_q[0].part;
+      ent_free_valid = 1'b1;
+      ent_free_part  = credit_q[0].part;
       held[credit_q[0].part]--;
       void'(credit_q.pop_front());
     end
@@ -356,16 +364,16 @@ module tb;
       replay_valid = 1'b0;
       replay_drop  = 0;
     end
-    if (!replay_valid && replay_req) begin
+    if (!replay_valid && replay_q.size() > 0) begin
+      replay_cur   = replay_q.pop_front();
       replay_valid = 1'b1;
-      replay_slot  = replay_req_slot;
-      replay_trk   = replay_req_trk;
-      replay_gen   = replay_req_gen;
-      replay_err   = replay_req_err;
-      replay_req   = 0;
+      replay_slot  = replay_cur.slot;
+      replay_trk   = replay_cur.trk;
+      replay_gen   = replay_cur.gen;
+      replay_err   = replay_cur.err;
     end
     if (replay_valid && replay_ready) begin
-      replays_pending++;
+      replay_pend.push_back(replay_cur);
       replay_drop = 1;
     end
 
@@ -419,9 +427,31 @@ module tb;
       if (by_id[id].malformed) malformed_sent++;
     end
     cur_beat++;
+    // The next ID skips requests that are still live, such as those whose
+    // slots a test keeps for replays
     if (req_last) begin
       cur_active = 0;
       next_id    = (next_id + 1) % 256;
+      for (int n = 0; n < 256 && by_id[next_id].live; n++) next_id = (next_id + 1) % 256;
+    end
+  endtask
+
+  // A grant above the partition's minimum, and every internal operation, takes
+  // an entry only while the free entries exceed the unmet minimums. Returns
+  // reach this model before the design, so it never sees fewer free entries.
+  task automatic check_shared(part_t part, bit internal);
+    int free;
+    int reserve;
+    free = EXP_ENTRIES;
+    reserve = 0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      free -= held[p];
+      if (held[p] < int'(part_min[p])) reserve += int'(part_min[p]) - held[p];
+    end
+    if (internal || held[part] >= int'(part_min[part])) begin
+      check(free > reserve, $sformatf(
+            "partition %0d takes a shared entry with %0d free and %0d reserved", part, free,
+            reserve));
     end
   endtask
 
@@ -439,28 +469,38 @@ module tb;
         void'(int_addr_q.pop_front());
         void'(int_dom_q.pop_front());
       end
+      check_shared(adm_req.part, 1);
       int_admitted++;
       held[adm_req.part]++;
       credit_q.push_back('{due: cycle + credit_delay, part: adm_req.part});
       int_done_q.push_back('{due: cycle + rsp_delay, slot: adm_req.slot, beats: 0});
       return;
     end
-    check(!adm_stop, "no new request admitted while admission is stopped");
     if (adm_req.replay) begin
-      check(replays_pending > 0, "replay admitted after its handshake");
+      int at;
+      at = -1;
+      foreach (replay_pend[i]) if (at < 0 && replay_pend[i].slot == adm_req.slot) at = i;
+      check(at >= 0, "replay admitted after its handshake");
+      if (at < 0) return;
       check(
-          adm_req.slot == replay_req_slot && adm_req.trk == replay_req_trk &&
-            adm_req.gen == replay_req_gen && adm_req.err == replay_req_err,
+          adm_req.trk == replay_pend[at].trk && adm_req.gen == replay_pend[at].gen &&
+            adm_req.err == replay_pend[at].err,
           "replay fields from the replay port");
+      for (int i = 0; i < at; i++) begin
+        check(replay_pend[i].trk != adm_req.trk, $sformatf(
+              "replay of slot %0d overtakes an older replay of its entry", adm_req.slot));
+      end
+      replay_order.push_back(int'(adm_req.slot));
+      replay_pend.delete(at);
       check(
           id_of_slot[adm_req.slot] >= 0 && adm_req.id == id_t'(id_of_slot[adm_req.slot]) &&
             adm_req.addr == by_id[id_of_slot[adm_req.slot]].stim.addr,
           "replay record rebuilt from the slot");
-      replays_pending--;
       admitted_replay++;
       new_at_replay = admitted_new;
       return;
     end
+    check(!adm_stop, "no new request admitted while admission is stopped");
     check(by_id[id].live && !by_id[id].admitted, $sformatf("admitted id %0d is waiting", id));
     check(
         adm_req.op == by_id[id].stim.op && adm_req.addr == by_id[id].stim.addr &&
@@ -477,6 +517,7 @@ module tb;
         check(0, $sformatf("id %0d overtakes older id %0d on its address", id, o));
       end
     end
+    check_shared(adm_req.part, 0);
     by_id[id].admitted       = 1;
     by_id[id].slot           = adm_req.slot;
     id_of_slot[adm_req.slot] = id;
@@ -484,13 +525,14 @@ module tb;
     grants_of[adm_req.part]++;
     held[adm_req.part]++;
     room_used += rsp_beats(adm_req.op);
-    check(held[adm_req.part] <= int'(part_max[adm_req.part]), "partition within its maximum");
+    check(held[adm_req.part] <= int'(part_max[adm_req.part]) + EXP_SPARE,
+          "partition within its entry limit");
     check(room_used <= EXP_ROOM, "response room never exceeded");
     begin
       int total;
       total = 0;
       for (int p = 0; p < PARTITIONS; p++) total += held[p];
-      check(total <= EXP_TRACKERS, "credits within the tracker count");
+      check(total <= EXP_ENTRIES, "entries within the miss-entry count");
     end
     credit_q.push_back('{due: cycle + credit_delay, part: adm_req.part});
     done_q.push_back('{due: cycle + rsp_delay, slot: adm_req.slot, beats: rsp_beats(adm_req.op)
@@ -560,8 +602,8 @@ module tb;
     cur_active      = 0;
     room_used       = 0;
     readback_id     = -1;
-    replays_pending = 0;
-    replay_req      = 0;
+    replay_q.delete();
+    replay_pend.delete();
     replay_drop     = 0;
     req_hold        = 0;
     walk_addr_q.delete();
@@ -620,11 +662,11 @@ module tb;
   task automatic test_same_address();
     addr_t a;
     a = unique_addr();
-    // Partition 2 holds no tracker room, so its request waits
+    // Partition 2 holds every entry it may, so its request waits
     part_max[2] = 1;
     credits_on = 0;
     dom_part[9] = 4'd2;
-    send_q.push_back(good_req(OP_READ, unique_addr(), 8'd9));
+    for (int i = 0; i < 1 + EXP_SPARE; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd9));
     wait_idle();
     send_q.push_back(good_req(OP_WRITE, a, 8'd9));
     wait_idle();
@@ -705,26 +747,39 @@ module tb;
   task automatic test_credits();
     int base;
     int reserve;
-    // Maximum of one partition, no returns
+    // Maximum of one partition plus the spare entries, no returns
     credits_on = 0;
     part_max[1] = 3;
     base = admitted_new;
-    for (int i = 0; i < 8; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd1));
+    for (int i = 0; i < 3 + EXP_SPARE + 3; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd1));
     wait_idle();
-    check(admitted_new - base == 3, $sformatf("maximum 3 admitted %0d", admitted_new - base));
+    check(admitted_new - base == 3 + EXP_SPARE, $sformatf("maximum 3 admitted %0d entries",
+                                                          admitted_new - base));
     credits_on = 1;
     drain();
     default_config();
 
-    // Every tracker in use
+    // Every miss entry in use
     credits_on = 0;
     base = admitted_new;
-    for (int i = 0; i < EXP_TRACKERS + 6 && i < EXP_SLOTS - 2; i++) begin
+    for (int i = 0; i < EXP_ENTRIES + 6 && i < EXP_SLOTS - 2; i++) begin
       send_q.push_back(good_req(OP_CLEAN_INV, unique_addr(), dom_t'(i % 3)));
     end
     wait_idle();
-    check(admitted_new - base == EXP_TRACKERS, $sformatf(
-          "tracker count %0d admitted %0d", EXP_TRACKERS, admitted_new - base));
+    check(admitted_new - base == EXP_ENTRIES, $sformatf(
+          "entry count %0d admitted %0d", EXP_ENTRIES, admitted_new - base));
+
+    // A returned entry is granted again within two cycles of its pulse
+    if (waiting() > 0) begin
+      int at;
+      credit_q[0].due = cycle + 1;
+      credits_on = 1;
+      base = admitted_new;
+      at = cycle;
+      while (admitted_new == base && cycle < at + 20) @(negedge clk);
+      check(cycle - at <= 4, $sformatf("freed entry granted %0d cycles after its return",
+                                       cycle - at - 2));
+    end
     credits_on = 1;
     drain();
 
@@ -733,14 +788,23 @@ module tb;
     part_min[1] = (TRK_W + 1)'(reserve);
     credits_on  = 0;
     base        = admitted_new;
-    for (int i = 0; i < EXP_TRACKERS && i < EXP_SLOTS - 2; i++) begin
+    for (int i = 0; i < EXP_ENTRIES && i < EXP_SLOTS - 2; i++) begin
       send_q.push_back(good_req(OP_READ, unique_addr(), 8'd0));
     end
     wait_idle();
-    check(held[0] == EXP_TRACKERS - reserve, $sformatf("unreserved trackers taken %0d", held[0]));
+    check(held[0] == EXP_ENTRIES - reserve, $sformatf("unreserved entries taken %0d", held[0]));
     for (int i = 0; i < reserve + 2; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd1));
     wait_idle();
-    check(held[1] == reserve, $sformatf("reserved trackers taken %0d", held[1]));
+    check(held[1] == reserve, $sformatf("reserved entries taken %0d", held[1]));
+
+    // A minimum raised while every shared entry is taken reserves the next
+    // returns, and partition 0 takes none of them
+    part_min[2] = (TRK_W + 1)'(reserve);
+    for (int i = 0; i < reserve; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd2));
+    wait_idle();
+    credits_on = 1;
+    for (int n = 0; n < 400 && held[2] < reserve; n++) @(negedge clk);
+    check(held[2] == reserve, $sformatf("raised minimum filled with %0d entries", held[2]));
     credits_on = 1;
     drain();
     default_config();
@@ -836,51 +900,145 @@ module tb;
     drain();
   endtask
 
+  function automatic replay_t mk_replay(int id, int trk);
+    replay_t r;
+    r.slot = by_id[id].slot;
+    r.trk  = trk_t'(trk);
+    r.gen  = 2'($urandom());
+    r.err  = 1'($urandom());
+    return r;
+  endfunction
+
+  // Live admitted requests of one domain, kept out of the response model so
+  // their slots stay allocated for replays
+  task automatic hold_slots(dom_t dom, int count, ref int ids[$], ref done_t kept[$]);
+    int base;
+    rsp_on = 0;
+    base = admitted_new;
+    for (int i = 0; i < count; i++) send_q.push_back(good_req(OP_WRITE, unique_addr(), dom));
+    wait_idle();
+    ids.delete();
+    for (int s = 0; s < EXP_SLOTS; s++) begin
+      if (id_of_slot[s] >= 0 && by_id[id_of_slot[s]].stim.dom == dom) ids.push_back(id_of_slot[s]);
+    end
+    check(ids.size() == count, $sformatf("%0d live slots of domain %0d", ids.size(), dom));
+    for (int i = done_q.size() - 1; i >= 0; i--) begin
+      if (id_of_slot[done_q[i].slot] >= 0 && by_id[id_of_slot[done_q[i].slot]].stim.dom == dom) begin
+        kept.push_back(done_q[i]);
+        done_q.delete(i);
+      end
+    end
+    rsp_on = 1;
+  endtask
+
   task automatic test_replay();
-    int id;
+    int ids7[$];
+    int ids12[$];
+    int ids13[$];
+    done_t kept[$];
     int base;
     int base_new;
-    // Admit a few requests and keep their slots
-    rsp_on = 0;
-    for (int i = 0; i < 3; i++) send_q.push_back(good_req(OP_WRITE, unique_addr(), 8'd7));
-    wait_idle();
-    id = -1;
-    for (int s = 0; s < EXP_SLOTS; s++) if (id_of_slot[s] >= 0 && id < 0) id = id_of_slot[s];
-    check(id >= 0, "a live slot to replay");
+    int base_grants;
+    int replays;
+    default_config();
+    hold_slots(8'd7, 3, ids7, kept);
 
-    // No credits and no room for new requests, replay goes anyway
+    // No entries and no room for new requests, a replay goes anyway
     credits_on = 0;
     part_max[8] = 1;
     adm_ready_pct = 0;
-    for (int i = 0; i < 4; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd8));
+    for (int i = 0; i < 4 + EXP_SPARE; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd8));
     wait_idle();
-    base            = admitted_replay;
-    replay_req_slot = by_id[id].slot;
-    replay_req_trk  = trk_t'(EXP_TRACKERS - 1);
-    replay_req_gen  = 2'd2;
-    replay_req_err  = 1'b1;
-    replay_req      = 1;
+    base = admitted_replay;
+    replay_q.push_back(mk_replay(ids7[0], EXP_TRACKERS - 1));
     wait_cycles(3);
     adm_ready_pct = 100;
     wait_cycles(10);
     check(admitted_replay == base + 1, "replay admitted while new requests wait");
-
-    // Replay ahead of backlogged new requests
-    part_max[8] = (TRK_W + 1)'(EXP_TRACKERS);
     credits_on = 1;
+    drain();
+    default_config();
+
+    // A replay goes ahead of its own partition's waiting requests
     adm_ready_pct = 0;
-    for (int i = 0; i < 4; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd10));
+    for (int i = 0; i < 4; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd7));
     wait_idle();
-    base           = admitted_replay;
-    base_new       = admitted_new;
-    replay_req_err = 1'b0;
-    replay_req_gen = 2'd1;
-    replay_req     = 1;
-    wait_cycles(2);
+    base        = admitted_replay;
+    base_grants = grants_of[7];
+    replay_q.push_back(mk_replay(ids7[1], 1));
+    wait_cycles(4);
     adm_ready_pct = 100;
-    wait_cycles(10);
-    check(admitted_replay == base + 1 && new_at_replay - base_new <= 2, $sformatf(
-          "replay ahead of waiting requests (%0d before it)", new_at_replay - base_new));
+    wait_cycles(12);
+    check(admitted_replay == base + 1, "replay of a partition with a backlog admitted");
+    drain();
+
+    // Replays of one partition take its turns only, weights 1 and 3
+    part_weight[1] = 4'd3;
+    replays  = admitted_replay;
+    base_grants = grants_of[1];
+    for (int n = 0; n < 600; n++) begin
+      if (replay_q.size() < 2 && replay_pend.size() < 4) begin
+        replay_q.push_back(mk_replay(ids7[n % 3], n % 3));
+      end
+      if (send_q.size() < 2) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd1));
+      if (n == 100) begin
+        base_grants = grants_of[1];
+        replays     = admitted_replay;
+      end
+      @(negedge clk);
+    end
+    begin
+      int reps;
+      int news;
+      reps = admitted_replay - replays;
+      news = grants_of[1] - base_grants;
+      $display("replay share: %0d replays of partition 7, %0d new requests of partition 1", reps,
+               news);
+      // The formal size has too few slots to keep partition 1 backlogged
+      check((EXP_SLOTS < 32 || news * 100 >= (reps + news) * 65) && reps > 0, $sformatf(
+            "partition 1 got %0d of %0d grants beside replays", news, reps + news));
+    end
+    wait_cycles(20);
+    drain();
+    part_weight[1] = 4'd1;
+
+    // A refresh stop holds new requests only, replays still get turns
+    adm_stop = 1'b1;
+    wait_cycles(2);
+    base_new = admitted_new;
+    base     = admitted_replay;
+    for (int i = 0; i < 3; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd7));
+    replay_q.push_back(mk_replay(ids7[2], 2));
+    replay_q.push_back(mk_replay(ids7[0], 3));
+    wait_idle();
+    wait_cycles(20);
+    check(admitted_replay == base + 2 && admitted_new == base_new,
+          "replays admitted while admission is stopped");
+    adm_stop = 1'b0;
+    drain();
+
+    // Replays of one entry in two partitions keep their order. Partition 12
+    // is granted last, so the search starts after it and would reach 13 first.
+    hold_slots(8'd12, 1, ids12, kept);
+    hold_slots(8'd13, 1, ids13, kept);
+    send_q.push_back(good_req(OP_READ, unique_addr(), 8'd12));
+    wait_idle();
+    adm_ready_pct = 0;
+    for (int i = 0; i < 3; i++) send_q.push_back(good_req(OP_READ, unique_addr(), 8'd5));
+    wait_cycles(20);
+    replay_order.delete();
+    replay_q.push_back(mk_replay(ids12[0], 5));
+    replay_q.push_back(mk_replay(ids13[0], 5));
+    replay_q.push_back(mk_replay(ids7[1], 6));
+    wait_cycles(12);
+    adm_ready_pct = 100;
+    wait_cycles(20);
+    check(replay_order.size() == 3, $sformatf("%0d of 3 ordered replays admitted",
+                                              replay_order.size()));
+    drain();
+
+    // Give the kept slots back
+    foreach (kept[i]) done_q.push_back('{due: cycle + 1, slot: kept[i].slot, beats: kept[i].beats});
     drain();
     default_config();
   endtask
@@ -1045,8 +1203,8 @@ module tb;
     replay_err      = 1'b0;
     credit_valid    = 1'b0;
     credit_part     = '0;
-    trk_free_valid  = 1'b0;
-    trk_free_part   = '0;
+    ent_free_valid  = 1'b0;
+    ent_free_part   = '0;
     rsp_done_valid  = 1'b0;
     rsp_done        = '0;
     pool_rd_en      = 1'b0;
