@@ -162,6 +162,7 @@ module dbl_tb;
     .i_axi_arvalid     (tb_if.axi_arvalid),
     .i_axi_arready     (tb_if.axi_arready),
     .i_axi_arid        (tb_if.axi_arid),
+    .i_axi_araddr      (tb_if.axi_araddr),
     .i_axi_rvalid      (tb_if.axi_rvalid),
     .i_axi_rready      (tb_if.axi_rready),
     .i_axi_rid         (tb_if.axi_rid),

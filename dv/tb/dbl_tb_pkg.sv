@@ -35,6 +35,16 @@ package dbl_tb_pkg;
 
   localparam logic [31:0] ID_VALUE           = 32'h44424C01;
 
+  // Miss entries of the build, from the configuration table of the specification
+`ifdef DBL_CFG_FORMAL
+  localparam int SPEC_MISS_ENTRIES = 6;
+`else
+  localparam int SPEC_MISS_ENTRIES = 40;
+`endif
+
+  // Pool slots kept for the region walker
+  localparam int WALK_SLOTS = (POOL_SLOTS > 8) ? 4 : 1;
+
   localparam int IRQ_MEM_READ_ERR  = 0;
   localparam int IRQ_MEM_WRITE_ERR = 1;
   localparam int IRQ_MALFORMED     = 2;
@@ -98,6 +108,21 @@ package dbl_tb_pkg;
     logic [266:0] rsp_hold_val;
     longint      done_log[$];
     longint      adm_cycle[longint];
+    longint      dec_cycle[longint];
+
+    // Partition limits as last written, for the tracker rule at AR issue
+    int          spec_part_min[PARTITIONS];
+    int          spec_part_max[PARTITIONS];
+
+    // Trackers as the read port shows them
+    bit          trk_port_on;
+    int          trk_port_part[int];
+    int          trk_port_count[PARTITIONS];
+    int          trk_port_peak[PARTITIONS];
+    int          trk_port_busy;
+    longint      trk_port_unknown;
+    longint      trk_port_broken;
+    longint      trk_ar_at[ref_addr_t];
 
     function void fail(string msg);
       errors++;
@@ -371,6 +396,10 @@ package dbl_tb_pkg;
               inflight[vif.adm_id].seq != 0)
             adm_cycle[inflight[vif.adm_id].seq] = vif.cycle;
 
+          if (vif.dec_fire && inflight.exists(vif.dec_id) && inflight[vif.dec_id].seq != 0 &&
+              !dec_cycle.exists(inflight[vif.dec_id].seq))
+            dec_cycle[inflight[vif.dec_id].seq] = vif.cycle;
+
           if (vif.rsp_valid && vif.rsp_ready) on_rsp_beat();
         end
       end
@@ -510,6 +539,10 @@ package dbl_tb_pkg;
       repeat (cycles) @(posedge vif.clk);
       clear_tb_state();
       model.reset();
+      foreach (spec_part_min[p]) begin
+        spec_part_min[p] = 0;
+        spec_part_max[p] = TRACKERS;
+      end
       vif.rst_n <= 1;
       reset_release_cycle = vif.cycle + 1;
     endtask
@@ -822,6 +855,7 @@ package dbl_tb_pkg;
     `include "dbl_tests_refresh.svh"
     `include "dbl_tests_mixed.svh"
     `include "dbl_tests_cover.svh"
+    `include "dbl_tests_miss.svh"
 
     task run_test(string name);
       case (name)
@@ -857,6 +891,7 @@ package dbl_tb_pkg;
           if (!found) run_refresh_test(name, found);
           if (!found) run_mixed_test(name, found);
           if (!found) run_cover_test(name, found);
+          if (!found) run_miss_test(name, found);
           if (!found) begin
             fail($sformatf("unknown test %s", name));
             finish_test();

@@ -1,6 +1,6 @@
 // =============================================================================
 // dbl_trk_mon.sv
-// Tracker life, tag pipeline and write-back buffer use
+// Miss entries, trackers, tag pipeline and write-back use
 // =============================================================================
 
 module dbl_trk_mon
@@ -36,6 +36,7 @@ module dbl_trk_mon
     input logic                i_axi_arvalid,
     input logic                i_axi_arready,
     input logic [AXI_ID_W-1:0] i_axi_arid,
+    input logic [AXI_ADDR_W-1:0] i_axi_araddr,
     input logic                i_axi_rvalid,
     input logic                i_axi_rready,
     input logic [AXI_ID_W-1:0] i_axi_rid,
@@ -53,7 +54,7 @@ module dbl_trk_mon
   // ---------------------------------------------------------------------------
 
   typedef struct {
-    int     trk;
+    int     entry;
     longint life;
     longint adm;
     longint dec;
@@ -84,13 +85,26 @@ module dbl_trk_mon
 
   longint cycle;
   longint adm_at       [ POOL_SLOTS];
-  life_t  cur          [   TRACKERS];
-  longint life_count   [   TRACKERS];
-  longint free_at      [   TRACKERS];
-  life_t  ready_q      [ PARTITIONS] [$];
   stat_t  phase        [     PHASES];
   longint unmatched;
   longint early_alloc;
+
+  // Miss entries, keyed by the index the decision names
+  life_t  cur          [int];
+  longint life_count   [int];
+  longint free_at      [int];
+  int     entry_of     [addr_t];
+  life_t  ready_q      [PARTITIONS] [$];
+
+  // Trackers, keyed by ARID as the read port shows them
+  int     trk_entry    [int];
+  longint trk_ar_at    [int];
+  longint trk_rlast_at [int];
+  stat_t  trk_phase    [2];
+  int     trk_busy;
+  int     trk_peak;
+  longint trk_busy_sum;
+  longint trk_full_cycles;
 
   // Write-back entries filled by the install engine
   longint wbb_alloc_at [WBB_ENTRIES];
@@ -164,24 +178,28 @@ module dbl_trk_mon
       add(phase[3], cycle - l.rlast);
       add(phase[5], cycle - l.adm);
     end
-    if (life_count[l.trk] == l.life) free_at[l.trk] = cycle;
+    if (life_count.exists(l.entry) && life_count[l.entry] == l.life) free_at[l.entry] = cycle;
     else early_alloc++;
   endfunction
 
   task automatic reset_stats();
     for (int p = 0; p < PHASES; p++) clear_stat(phase[p]);
+    for (int p = 0; p < 2; p++) clear_stat(trk_phase[p]);
     for (int p = 0; p < 3; p++) clear_stat(wbb_phase[p]);
-    unmatched    = 0;
-    early_alloc  = 0;
-    win_cycles   = 0;
-    tag_maint    = 0;
-    tag_lookup   = 0;
-    idx_moves    = 0;
-    idx_stalls   = 0;
-    dec_count    = 0;
-    active_sum   = 0;
-    held_sum     = 0;
-    wbb_busy_sum = 0;
+    unmatched       = 0;
+    early_alloc     = 0;
+    win_cycles      = 0;
+    tag_maint       = 0;
+    tag_lookup      = 0;
+    idx_moves       = 0;
+    idx_stalls      = 0;
+    dec_count       = 0;
+    active_sum      = 0;
+    held_sum        = 0;
+    wbb_busy_sum    = 0;
+    trk_busy_sum    = 0;
+    trk_full_cycles = 0;
+    trk_peak        = trk_busy;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -194,13 +212,15 @@ module dbl_trk_mon
       active   = 0;
       held     = 0;
       wbb_busy = 0;
+      trk_busy = 0;
       report_q <= 1'b0;
-      for (int t = 0; t < TRACKERS; t++) begin
-        cur[t].life   = -1;
-        cur[t].queued = 1'b1;
-        life_count[t] = 0;
-        free_at[t]    = -1;
-      end
+      cur.delete();
+      life_count.delete();
+      free_at.delete();
+      entry_of.delete();
+      trk_entry.delete();
+      trk_ar_at.delete();
+      trk_rlast_at.delete();
       for (int s = 0; s < POOL_SLOTS; s++) adm_at[s] = -1;
       for (int w = 0; w < WBB_ENTRIES; w++) begin
         wbb_alloc_at[w] = -1;
@@ -222,6 +242,8 @@ module dbl_trk_mon
         active_sum += active;
         held_sum += held;
         wbb_busy_sum += wbb_busy;
+        trk_busy_sum += trk_busy;
+        if (trk_busy == TRACKERS) trk_full_cycles++;
       end
 
       // Admission
@@ -233,39 +255,69 @@ module dbl_trk_mon
 
       // Decision
       if (i_dec_valid && i_dec.kind == DEC_ALLOC) begin
-        int t;
-        t = int'(i_dec.trk);
-        life_count[t]++;
-        if (free_at[t] >= 0) begin
-          if (i_window) add(phase[4], cycle - free_at[t]);
-          free_at[t] = -1;
+        int e;
+        life_t l;
+        e = int'(i_dec.trk);
+        life_count[e] = life_count.exists(e) ? life_count[e] + 1 : 1;
+        if (free_at.exists(e) && free_at[e] >= 0) begin
+          if (i_window) add(phase[4], cycle - free_at[e]);
+          free_at[e] = -1;
         end
-        cur[t].trk     = t;
-        cur[t].life    = life_count[t];
-        cur[t].adm     = adm_at[i_dec.slot];
-        cur[t].dec     = cycle;
-        cur[t].ar      = -1;
-        cur[t].rlast   = -1;
-        cur[t].read    = (i_dec.op == OP_READ);
-        cur[t].counted = i_window && (adm_at[i_dec.slot] >= 0);
-        cur[t].queued  = 1'b0;
-        cur[t].part    = int'(i_dec.part);
+        l.entry   = e;
+        l.life    = life_count[e];
+        l.adm     = adm_at[i_dec.slot];
+        l.dec     = cycle;
+        l.ar      = -1;
+        l.rlast   = -1;
+        l.read    = (i_dec.op == OP_READ);
+        l.counted = i_window && (adm_at[i_dec.slot] >= 0);
+        l.queued  = 1'b0;
+        l.part    = int'(i_dec.part);
+        cur[e]    = l;
         active++;
-        if (!cur[t].read) begin
-          cur[t].queued = 1'b1;
-          ready_q[cur[t].part].push_back(cur[t]);
+        if (l.read) entry_of[i_dec.addr] = e;
+        else begin
+          cur[e].queued = 1'b1;
+          ready_q[l.part].push_back(cur[e]);
         end
       end
 
-      // Memory reads
-      if (i_axi_arvalid && i_axi_arready && int'(i_axi_arid) < TRACKERS) begin
-        if (cur[i_axi_arid].ar < 0) cur[i_axi_arid].ar = cycle;
+      // Trackers are bound at AR issue, so a read is matched to its miss
+      // entry by its line address
+      if (i_axi_rvalid && i_axi_rready && i_axi_rlast) begin
+        int t;
+        t = int'(i_axi_rid);
+        if (trk_ar_at.exists(t)) begin
+          add(trk_phase[0], cycle - trk_ar_at[t]);
+          trk_ar_at.delete(t);
+          trk_rlast_at[t] = cycle;
+          trk_busy--;
+        end
+        if (trk_entry.exists(t) && cur.exists(trk_entry[t]) && !cur[trk_entry[t]].queued) begin
+          cur[trk_entry[t]].rlast  = cycle;
+          cur[trk_entry[t]].queued = 1'b1;
+          ready_q[cur[trk_entry[t]].part].push_back(cur[trk_entry[t]]);
+        end
+        trk_entry.delete(t);
       end
-      if (i_axi_rvalid && i_axi_rready && i_axi_rlast && int'(i_axi_rid) < TRACKERS) begin
-        if (!cur[i_axi_rid].queued) begin
-          cur[i_axi_rid].rlast  = cycle;
-          cur[i_axi_rid].queued = 1'b1;
-          ready_q[cur[i_axi_rid].part].push_back(cur[i_axi_rid]);
+      if (i_axi_arvalid && i_axi_arready) begin
+        int t;
+        addr_t a;
+        t = int'(i_axi_arid);
+        a = addr_t'(i_axi_araddr[AXI_ADDR_W-1:6]);
+        if (t >= TRACKERS) $error("dbl_trk_mon: ARID %0d is not a tracker index", t);
+        if (trk_ar_at.exists(t)) $error("dbl_trk_mon: tracker %0d bound twice", t);
+        else trk_busy++;
+        if (trk_rlast_at.exists(t) && trk_rlast_at[t] == cycle)
+          $error("dbl_trk_mon: tracker %0d bound in the cycle of its last R beat", t);
+        if (trk_busy > TRACKERS)
+          $error("dbl_trk_mon: %0d reads outstanding, %0d trackers", trk_busy, TRACKERS);
+        if (trk_busy > trk_peak) trk_peak = trk_busy;
+        if (trk_rlast_at.exists(t) && i_window) add(trk_phase[1], cycle - trk_rlast_at[t]);
+        trk_ar_at[t] = cycle;
+        if (entry_of.exists(a)) begin
+          trk_entry[t] = entry_of[a];
+          if (cur.exists(entry_of[a]) && cur[entry_of[a]].ar < 0) cur[entry_of[a]].ar = cycle;
         end
       end
 
@@ -306,7 +358,9 @@ module dbl_trk_mon
   // ---------------------------------------------------------------------------
 
   task automatic print_report();
-    for (int p = 0; p < PHASES; p++) show({"trk_", PHASE_NAME[p]}, phase[p]);
+    for (int p = 0; p < PHASES; p++) show({"entry_", PHASE_NAME[p]}, phase[p]);
+    show("trk_ar_to_last_r", trk_phase[0]);
+    show("trk_last_r_to_next_ar", trk_phase[1]);
     show("wbb_alloc_to_aw", wbb_phase[0]);
     show("wbb_aw_to_b", wbb_phase[1]);
     show("wbb_alloc_to_b", wbb_phase[2]);
@@ -316,11 +370,13 @@ module dbl_trk_mon
     $display("METRIC idx_move_frac %0.3f", frac(idx_moves));
     $display("METRIC idx_stall_frac %0.3f", frac(idx_stalls));
     $display("METRIC dec_frac %0.3f", frac(dec_count));
-    $display("METRIC trk_active_mean %0.2f", frac(active_sum));
-    $display("METRIC trk_held_mean %0.2f", frac(held_sum));
+    $display("METRIC entry_active_mean %0.2f", frac(active_sum));
+    $display("METRIC entry_held_mean %0.2f", frac(held_sum));
+    $display("METRIC trk_busy_mean %0.2f peak %0d all_busy_frac %0.3f", frac(trk_busy_sum),
+             trk_peak, frac(trk_full_cycles));
     $display("METRIC wbb_busy_mean %0.2f", frac(wbb_busy_sum));
-    $display("METRIC trk_window_cycles %0d unmatched_free %0d free_after_realloc %0d", win_cycles,
-             unmatched, early_alloc);
+    $display("METRIC entry_window_cycles %0d unmatched_free %0d free_after_realloc %0d",
+             win_cycles, unmatched, early_alloc);
   endtask
 
 endmodule

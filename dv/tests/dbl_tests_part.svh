@@ -653,7 +653,7 @@ endtask
 // R6: minimum raised while another partition holds every tracker
 // -----------------------------------------------------------------------------
 
-// Credits and trackers held, counted as admission counts them
+// Miss entries held, counted as admission counts them
 task tracker_sum_watch();
   longint sum;
   trk_held_max = 0;
@@ -668,9 +668,9 @@ task tracker_sum_watch();
     sum = 0;
     foreach (trk_held[p]) sum += trk_held[p];
     if (sum > trk_held_max) trk_held_max = sum;
-    if (sum > TRACKERS) begin
+    if (sum > SPEC_MISS_ENTRIES) begin
       if (trk_over == 0)
-        fail($sformatf("%0d credits and trackers held, %0d trackers", sum, TRACKERS));
+        fail($sformatf("%0d miss entries held, %0d in the slice", sum, SPEC_MISS_ENTRIES));
       trk_over++;
     end
   end
@@ -695,6 +695,7 @@ task test_r6_min_raise();
   set_domain_part(2, 1);
   serial_mode = 0;
   set_memory(400);
+  start_trk_port_watch();
   fork
     tracker_sum_watch();
   join_none
@@ -709,8 +710,8 @@ task test_r6_min_raise();
       end
     join_none
     limit = vif.cycle + 20000;
-    while (trk_held[1] < TRACKERS && vif.cycle < limit) @(posedge vif.clk);
-    if (trk_held[1] < TRACKERS) fail("stimulus: partition 1 never held every tracker");
+    while (trk_port_count[1] < TRACKERS && vif.cycle < limit) @(posedge vif.clk);
+    if (trk_port_count[1] < TRACKERS) fail("stimulus: partition 1 never held every tracker");
 
     // Minimum of partition 0 raised, then its misses
     raise = (TRACKERS - 1 < 4) ? TRACKERS - 1 : 4;
@@ -734,8 +735,9 @@ task test_r6_min_raise();
     $display("METRIC r6_partition0_longest_%0d %0d", raise, longest);
     part_min(0, 0);
   end
-  $display("METRIC r6_held_max %0d", trk_held_max);
-  if (trk_held_max < TRACKERS) fail("stimulus: every tracker never held");
+  $display("METRIC r6_entries_held_max %0d", trk_held_max);
+  trk_port_report();
+  if (trk_port_peak[1] < TRACKERS) fail("stimulus: every tracker never held");
   flush_and_compare();
 endtask
 

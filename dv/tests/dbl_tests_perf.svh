@@ -93,10 +93,11 @@ endtask
 localparam real MISS_RATE_MIN = 0.5;
 
 // The memory model answers an AW with B five cycles after its write latency
-// (two W beats, then B valid and its handshake), and the slice may hold the
-// entry four cycles more to fill and release it.
+// (two W beats, then B valid and its handshake). With the buffer full an
+// entry is held 16 cycles beyond the write round trip, from the hand-off at
+// the B response through the waiting miss's replay to the next AW.
 localparam int MEM_WRITE_TURN = 5;
-localparam int WBB_HOLD_EXTRA = 4;
+localparam int WBB_HOLD_EXTRA = 16;
 
 function real dirty_rate_min(int write_latency);
   return real'(WBB_ENTRIES) / real'(write_latency + MEM_WRITE_TURN + WBB_HOLD_EXTRA);

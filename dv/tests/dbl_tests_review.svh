@@ -923,6 +923,7 @@ endtask
 
 task part_min(int part, int value, bit expect_err = 0);
   apb_write(REG_PART_MIN + 16'(16 * part), 32'(value), expect_err);
+  if (!expect_err) spec_part_min[part] = value;
 endtask
 
 task expect_mins(int values[PARTITIONS]);

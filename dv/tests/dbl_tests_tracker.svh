@@ -37,6 +37,7 @@ longint    starved_max  [PARTITIONS];
 longint    reserve_broken;
 longint    first_broken;
 bit        covered      [int];
+int        hit_runs;
 
 // -----------------------------------------------------------------------------
 // Port watchers
@@ -64,10 +65,10 @@ task start_axi_watch();
   join_none
 endtask
 
-// Credits and trackers held by each partition, as admission counts them, the
-// cycles a partition below its minimum has had a request waiting for
-// admission, and the cycles in which the free trackers did not cover the
-// partitions below their minimums
+// Miss entries held by each partition, as admission counts them, the cycles
+// a partition below its minimum has had a request waiting for admission, and
+// the cycles in which the free entries did not cover the partitions below
+// their minimums
 task held_watch(int mins[PARTITIONS]);
   bit waiting[PARTITIONS];
   longint free;
@@ -92,9 +93,13 @@ task held_watch(int mins[PARTITIONS]);
       if (inflight[i].seq != 0 && !adm_cycle.exists(inflight[i].seq) &&
           vif.cycle - inflight[i].accept_cycle >= 2)
         waiting[model.domain_part[inflight[i].dom]] = 1;
-    free = TRACKERS;
+    free = SPEC_MISS_ENTRIES;
     deficit = 0;
     foreach (held[p]) begin
+      if (held[p] > spec_part_max[p] + SPEC_MISS_ENTRIES - TRACKERS) begin
+        if (reserve_broken == 0) first_broken = vif.cycle;
+        reserve_broken++;
+      end
       if (waiting[p] && held[p] < mins[p]) starved[p]++;
       else starved[p] = 0;
       if (starved[p] > starved_max[p]) starved_max[p] = starved[p];
@@ -121,6 +126,7 @@ endtask
 
 task part_max(int part, int value);
   apb_write(REG_PART_MAX + 16'(16 * part), 32'(value));
+  spec_part_max[part] = value;
 endtask
 
 function line_be_t partial_be();
@@ -177,6 +183,8 @@ task hit_run(ref_addr_t lines[$], ref_dom_t dom, int count, bit from_accept,
   end
   $display("hit p99 %0d cycles from admission grant over %0d hits", percentile(granted, 99),
            sent.size());
+  show_hit_phases($sformatf("hit_run%0d", hit_runs), sent);
+  hit_runs++;
 endtask
 
 function void compare_p99(string name, longint alone[$], longint loaded[$]);
@@ -417,12 +425,21 @@ endtask
 // T3: a miss waiting for a write-back entry under a dirty write stream
 // -----------------------------------------------------------------------------
 
-// A freed write-back entry goes to the oldest waiting install, so a waiting
-// miss gets one within one write round trip and then needs its own read.
+// A freed write-back entry goes to the waiting request decided first, so a
+// miss with N requests waiting ahead of it gets one within
+// (1 + N / WBB_ENTRIES) write round trips of 16 cycles more, counted from its
+// first decision. N is below MISS_ENTRIES plus the walker's slots. The miss
+// then needs its own read.
+function longint wbb_entry_bound(int waiting);
+  return longint'(1 + waiting / WBB_ENTRIES) *
+         (longint'(mem.wr_latency) + MEM_WRITE_TURN + WBB_HOLD_EXTRA);
+endfunction
+
 task test_t3_wbb_wait_bound();
   ref_req probes[$];
   ref_req r;
   longint waits[$];
+  longint from_decision[$];
   longint bound;
   longint limit;
   int count;
@@ -438,7 +455,8 @@ task test_t3_wbb_wait_bound();
   fill_dirty(8'd2, 2 * ENTRIES / 16);
 
   mem.wr_latency = 200;
-  bound = (mem.wr_latency + 4) + (mem.rd_latency + 4) + WAIT_PIPE_SLACK;
+  bound = wbb_entry_bound(SPEC_MISS_ENTRIES + WALK_SLOTS - 1) + (mem.rd_latency + 4) +
+          WAIT_PIPE_SLACK;
   traffic_stop = 0;
   fork
     while (!traffic_stop) begin
@@ -457,12 +475,19 @@ task test_t3_wbb_wait_bound();
   foreach (probes[i]) while (!probes[i].done && vif.cycle < limit) @(posedge vif.clk);
   traffic_stop = 1;
   wait_idle(800000);
-  foreach (probes[i]) if (hit_latency(probes[i]) >= 0) waits.push_back(hit_latency(probes[i]));
+  foreach (probes[i]) begin
+    if (hit_latency(probes[i]) >= 0) waits.push_back(hit_latency(probes[i]));
+    if (dec_cycle.exists(probes[i].seq) && probes[i].first_valid_cycle >= 0)
+      from_decision.push_back(probes[i].first_valid_cycle - dec_cycle[probes[i].seq]);
+    else fail($sformatf("probe without a decision and a response: %s", probes[i].show()));
+  end
   $display("METRIC wbb_wait_max %0d", percentile(waits, 100));
   $display("METRIC wbb_wait_p50 %0d", percentile(waits, 50));
-  if (percentile(waits, 100) > bound)
-    fail($sformatf("miss waited %0d cycles from admission to response, bound %0d",
-                   percentile(waits, 100), bound));
+  $display("METRIC wbb_wait_from_decision_max %0d bound %0d", percentile(from_decision, 100),
+           bound);
+  if (percentile(from_decision, 100) > bound)
+    fail($sformatf("miss waited %0d cycles from its decision to its response, bound %0d",
+                   percentile(from_decision, 100), bound));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -739,6 +764,7 @@ task test_min_sum_saturated();
   serial_mode = 0;
   if (!$value$plusargs("COUNT=%d", count)) count = 200 * TRACKERS;
 
+  start_trk_port_watch();
   fork
     held_watch(mins);
   join_none
@@ -769,9 +795,10 @@ task test_min_sum_saturated();
   end
   $display("METRIC min_wait_longest %0d", longest);
   $display("METRIC min_reserve_broken_cycles %0d", reserve_broken);
+  trk_port_report();
   if (reserve_broken > 0)
-    fail($sformatf("free trackers below the sum of minimum deficits in %0d cycles, first %0d",
-                   reserve_broken, first_broken));
+    fail($sformatf({"miss entries above a partition's limit or free entries below the sum of ",
+                    "minimum deficits in %0d cycles, first %0d"}, reserve_broken, first_broken));
 endtask
 
 // -----------------------------------------------------------------------------
