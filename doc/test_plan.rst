@@ -25,8 +25,8 @@ proofs of ``doc/formal.rst`` cover the ordering and pointer invariants.
 
 The table below lists the top-level tests. ``dv/tests/tests.list`` gives the
 seeds and builds that ``make test`` runs. The stream tests also print the
-tracker life and the use of the tag pipeline from the tracker monitor
-(``dv/tb/dbl_trk_mon.sv``).
+life of miss entries and trackers and the use of the tag pipeline from the
+tracker monitor (``dv/tb/dbl_trk_mon.sv``).
 
 =========================  =================================================  ==========
 Test                       Checks                                             Spec
@@ -61,11 +61,11 @@ victim_in_read_pipe        Victim read in the data pipeline                   4.
 lat_hit                    Read-hit latency, at most 10 cycles                10
 bw_hits                    Hit bandwidth from four domains, at least 90%      10
 miss_stream                Read misses at 150 ns, at least 0.5 lines a cycle  10
-dirty_miss_stream          All-dirty misses, at least 16 / (T_w + 4)          10
+dirty_miss_stream          All-dirty misses, at least 16 / (T_w + 16)         10
 t5_miss_budget             Clean-victim misses at 150 ns, at least 0.5        10
 isolation_with_writes      Hit p99 beside dirty write misses, B held 1 us     8
 t4_retry_isolation         Hit p99 beside two partitions at their maximum     8.2
-t3_wbb_wait_bound          Miss waiting for a write-back entry, bounded       8.2
+t3_wbb_wait_bound          Miss waiting for a write-back entry, bounded       8.5
 min_sum_saturated          Minimums summing to TRACKERS - 1, all saturated    8.2
 t1_victim_rewrite          Write and clean of a victim line, 0 to 4 cycles    4.2
 t2_retire_race             Decisions around a last R beat and a B response    4.1
@@ -90,6 +90,19 @@ wbb_clean_inv_miss         Clean-Invalidate miss behind a write-back in the   3.
                            full buffer
 wbb_random_dirty           All-dirty random traffic, B delayed 100 to 400     4
                            cycles, write errors, response backpressure
+v1_refresh_replays         Key refresh with a read on every tracker, partial  6.4, 8.5
+                           Writes and merged waiters among them and misses
+                           waiting for a write-back entry, every request
+                           answered, old lines miss (finding V1)
+v2_wb_err_installed        Installed miss and its waiter behind another       9
+                           domain's failing write-back of the line answered
+                           MEM_ERR, then each domain reads the line from
+                           memory (finding V2)
+v3_tracker_min             Decision-to-AR wait of a partition at its minimum  8.2
+                           beside one streaming at its maximum, tracker rule
+                           checked at every AR (finding V3)
+v4_walk_dirty_stream       Region walk beside dirty write misses of its own   8.4, 8.5
+                           partition ends within its bound (finding V4)
 index_stats                Set indices used by the tag stage against the      5.1
                            model, chi-square of each skew and of the pair
 victim_stats               Victims of partitions of 1, 3 and 8 regions lie    5.4
@@ -213,6 +226,41 @@ write-back, an uncached write or the write of the final Clean-Invalidate), and
 memory must hold its data at the end. Once the slice is idle, write responses
 are held again and as many writes as the buffer has entries must reach memory,
 so an entry that was never given back shows as a missing write.
+
+The tracker monitor checks every read at the port: its ARID is below
+``TRACKERS``, it is not bound while outstanding nor in the cycle of its
+previous last R beat, and at most ``TRACKERS`` reads are outstanding. Tests
+that set partition limits (``v3_tracker_min``, ``min_sum_saturated``,
+``r6_min_raise``) also check the tracker rule of interface section 8.2 in the
+first cycle of each AR, with the read charged to the partition of the oldest
+open request of its address, and they check the miss-entry rule at
+admission. Every hit-latency run prints its latency in three phases from the
+ports and the decision record: acceptance to admission grant, grant to
+decision, and decision to first response beat.
+
+``v1_refresh_replays`` keeps reads outstanding for 3,000 cycles and holds
+write responses for 600, so the refresh is commanded with ``TRACKERS`` reads
+at memory, a full write-back buffer and misses waiting for an entry. A
+stimulus check fails the run otherwise. ``v2_wb_err_installed`` expects the
+rereads to return what memory holds, one memory read for each domain and a
+hit for domain 1's second reread. ``v3_tracker_min`` gives partition 1 a
+minimum of 8 (half the trackers at the formal size) and sends bursts of that
+many misses, first alone and then while partition 0 keeps ``MISS_ENTRIES``
+misses open. The wait from each probe's decision to its AR handshake may
+exceed its largest value alone by at most 8 cycles, because the AR port and
+the resolution of older victims are shared. ``v4_walk_dirty_stream`` fills
+three regions of partition 1 with dirty lines, walks one with the partition
+idle, then removes another while the partition streams full-line writes at a
+write latency of 200 cycles. The walk must end within
+``T_r + W + 32 + ceil(L / 4) * (2 * W + 32)`` cycles, where ``L`` is the
+region's entries, ``T_r`` the read latency, ``W`` the write round trip plus
+16 cycles (interface section 10) and 4 the walker's pool slots (one at the
+formal size).
+
+``t3_wbb_wait_bound`` takes the bound of interface section 8.5 with ``N`` at
+its largest (``MISS_ENTRIES + 3``), adds the probe's own read and 40 cycles of
+pipeline, and counts from the probe's first decision to its first response
+beat.
 
 ``u4b_free_race`` takes the decision cycle from the decision record of the
 testbench and must cover offsets -2 to 2 from the freeing B. The hit latency of

@@ -201,8 +201,11 @@ task test_v1_refresh_replays();
   int outstanding;
   int waiting;
   int accepted;
+  int admitted_before;
+  longint command_at;
   bring_up();
   rf_clear_counts();
+  admitted_before = 0;
   set_regions(0, 16'h00FF);
   set_regions(1, 16'h0100);
   set_domain_part(2, 1);
@@ -271,6 +274,7 @@ task test_v1_refresh_replays();
 
   // Refresh, with new requests while it runs
   apb_write(RF_COMMAND, 32'h1);
+  command_at = vif.cycle;
   rf_refreshes++;
   mem.wr_latency = 60;
   fork
@@ -291,8 +295,22 @@ task test_v1_refresh_replays();
   rf_check_held(rf_walk_first, rf_last_busy, accepted);
   wait_idle(200000);
   rf_check_after_refresh();
-  foreach (rf_sent[i])
-    if (!rf_sent[i].done) fail($sformatf("not answered: %s", rf_sent[i].show()));
+  // Every request admitted before the command is answered within the
+  // refresh, its replays included. Lines of requests admitted after it are
+  // written under the new keys and left out of the memory check.
+  foreach (rf_sent[i]) begin
+    r = rf_sent[i];
+    if (!r.done) fail($sformatf("not answered: %s", r.show()));
+    if (adm_cycle.exists(r.seq) && adm_cycle[r.seq] <= command_at) begin
+      admitted_before++;
+      if (r.done_cycle > rf_last_busy)
+        fail($sformatf("request admitted before the refresh answered in cycle %0d, refresh busy until %0d: %s",
+                       r.done_cycle, rf_last_busy, r.show()));
+    end else begin
+      queued[r.addr] = 1;
+    end
+  end
+  $display("METRIC v1_admitted_before_refresh %0d of %0d", admitted_before, rf_sent.size());
 
   // Dirty data reached memory through the walk
   if (!mem.quiet()) fail("memory transfers outstanding after the refresh");
