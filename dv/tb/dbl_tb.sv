@@ -223,7 +223,9 @@ module dbl_tb;
   // Decision watch
   // ---------------------------------------------------------------------------
 
-  assign tb_if.dec_fire = u_dut.dec_valid;
-  assign tb_if.dec_id   = u_dut.dec.id;
+  assign tb_if.dec_fire  = u_dut.dec_valid;
+  assign tb_if.dec_id    = u_dut.dec.id;
+  assign tb_if.dcmd_fire = u_dut.dec_dcmd_valid;
+  assign tb_if.dcmd_id   = u_dut.dec_dcmd.id;
 
 endmodule

@@ -80,8 +80,11 @@ interface dbl_tb_if
   logic                    trk_free_valid;
   part_t                   trk_free_part;
 
-  // Decisions, by requester tag
+  // Decisions, by requester tag: records to the trackers, and data commands
+  // of hits
   logic                    dec_fire;
   id_t                     dec_id;
+  logic                    dcmd_fire;
+  id_t                     dcmd_id;
 
 endinterface

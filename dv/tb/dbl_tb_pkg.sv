@@ -396,14 +396,22 @@ package dbl_tb_pkg;
               inflight[vif.adm_id].seq != 0)
             adm_cycle[inflight[vif.adm_id].seq] = vif.cycle;
 
-          if (vif.dec_fire && inflight.exists(vif.dec_id) && inflight[vif.dec_id].seq != 0 &&
-              !dec_cycle.exists(inflight[vif.dec_id].seq))
-            dec_cycle[inflight[vif.dec_id].seq] = vif.cycle;
+          // First decision output of a granted request, as a record to the
+          // trackers or as a data command
+          if (vif.dec_fire) note_decision(vif.dec_id);
+          if (vif.dcmd_fire) note_decision(vif.dcmd_id);
 
           if (vif.rsp_valid && vif.rsp_ready) on_rsp_beat();
         end
       end
     endtask
+
+    function void note_decision(id_t id);
+      longint seq;
+      if (!inflight.exists(id)) return;
+      seq = inflight[id].seq;
+      if (seq != 0 && adm_cycle.exists(seq) && !dec_cycle.exists(seq)) dec_cycle[seq] = vif.cycle;
+    endfunction
 
     function void on_rsp_beat();
       ref_req r;

@@ -14,6 +14,11 @@ localparam int V3_MIN = (TRACKERS > 8) ? 8 : TRACKERS / 2;
 // streaming partition, so a probe's tracker wait may grow by a few cycles
 localparam int V3_WAIT_SLACK = 8;
 
+// A read allowed a tracker presents its AR within two cycles of its decision.
+// The testbench sees the registered decision outputs, so this is one cycle
+// looser than the interface specification's figure.
+localparam int AR_AFTER_DECISION = 2;
+
 // Memory latencies that keep every read outstanding and the write-back
 // buffer full while a refresh starts
 localparam int V1_READ_LATENCY  = 3000;
@@ -502,6 +507,9 @@ task test_v3_tracker_min();
   $display("METRIC v3_tracker_wait_loaded p50 %0d p99 %0d max %0d count %0d",
            percentile(loaded, 50), percentile(loaded, 99), percentile(loaded, 100),
            loaded.size());
+  if (percentile(alone, 100) > AR_AFTER_DECISION)
+    fail($sformatf("read of an idle slice presented its AR %0d cycles after its decision, limit %0d",
+                   percentile(alone, 100), AR_AFTER_DECISION));
   if (percentile(loaded, 100) > percentile(alone, 100) + V3_WAIT_SLACK)
     fail($sformatf("partition at its minimum waited %0d cycles for a tracker, %0d alone, bound %0d",
                    percentile(loaded, 100), percentile(alone, 100),
