@@ -456,7 +456,7 @@ package dbl_ref_pkg;
       tie_skew1 = skew1;
     endfunction
 
-    // Entry held by a tracker, as the testbench sees it
+    // Data entry held by a miss entry, as the testbench sees it
     function void hold_entry(int e, bit held);
       ent_held[e] = held;
     endfunction
