@@ -246,7 +246,9 @@ rereads to return what memory holds, one memory read for each domain and a
 hit for domain 1's second reread. ``v3_tracker_min`` gives partition 1 a
 minimum of 8 (half the trackers at the formal size) and sends bursts of that
 many misses, first alone and then while partition 0 keeps ``MISS_ENTRIES``
-misses open. The wait from each probe's decision to its AR handshake may
+misses open. Alone, every probe's AR handshake must follow its decision
+output within two cycles (interface section 8.2, counted from the registered
+decision output, one cycle after the decision). Under load the wait may
 exceed its largest value alone by at most 8 cycles, because the AR port and
 the resolution of older victims are shared. ``v4_walk_dirty_stream`` fills
 three regions of partition 1 with dirty lines, walks one with the partition
