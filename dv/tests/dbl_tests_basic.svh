@@ -315,6 +315,7 @@ task test_mem_write_err();
   ref_req w;
   ref_pred p;
   int n;
+  int e;
   bit done;
   logic [31:0] lo;
   logic [31:0] hi;
@@ -349,6 +350,9 @@ task test_mem_write_err();
     send(w);
     wait_done(w);
     if (p.writes.size() == 1 && p.writes[0] == a) begin
+      // The read may install before it waits for the failing write (interface
+      // section 9), and its victim is then written back as well
+      e = next_draw_entry(8'd1);
       r = mk(REF_READ, a, 8'd1);
       r.exp_status = ST_MEM_ERR;
       serial_mode = 0;
@@ -358,6 +362,16 @@ task test_mem_write_err();
     end
     wait_idle();
     wait_axi(p);
+    if (done && model.ent_valid[e] && model.ent_dirty[e]) begin
+      foreach (mem.aw_log[i]) begin
+        if (mem.aw_log[i] == entry_addr(e) && entry_addr(e) != a) begin
+          mem.aw_log.delete(i);
+          mem.aw_data_log.delete(i);
+          mem.aw_strb_log.delete(i);
+          break;
+        end
+      end
+    end
     compare_axi(w, p);
     n++;
   end

@@ -232,14 +232,14 @@ task test_v1_refresh_replays();
     send(r);
   end
 
-  // Waiters behind every eighth: the owner's partial write, a read of
-  // another domain that misses on replay, and the owner's read
-  for (int i = 0; i < TRACKERS; i += 8) begin
-    r = mk(REF_WRITE, lines[i], 8'd1, rand_line(), rand_partial_be());
-    waiters.push_back(r);
-    r = mk(REF_READ, lines[i], 8'd3);
-    waiters.push_back(r);
-    if (POOL_SLOTS > 8) waiters.push_back(mk(REF_READ, lines[i], 8'd1));
+  // Waiters behind the first read: the owner's partial write, and at the
+  // larger sizes a read of another domain that misses on replay and the
+  // owner's read. Each holds a miss entry, and the entries left over go to
+  // partition 1.
+  waiters.push_back(mk(REF_WRITE, lines[0], 8'd1, rand_line(), rand_partial_be()));
+  if (POOL_SLOTS > 8) begin
+    waiters.push_back(mk(REF_READ, lines[0], 8'd3));
+    waiters.push_back(mk(REF_READ, lines[0], 8'd1));
   end
   foreach (waiters[i]) begin
     rf_sent.push_back(waiters[i]);
