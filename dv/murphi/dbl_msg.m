@@ -1,6 +1,6 @@
 -- =============================================================================
 -- dbl_msg.m
--- Slice trackers, replay and memory ordering by message
+-- Miss entries, replay and memory ordering by message
 -- =============================================================================
 
 -- =============================================================================
@@ -11,6 +11,7 @@ const
   REQS     : 3;
   TAG_SLOTS: 3;
   PIPE     : 2;
+  TRACKERS : 1;
   SEQ_MAX  : 8;
   POISON   : REQS + 1;
 
@@ -19,7 +20,7 @@ type
   Dom    : scalarset(2);
   Entry  : scalarset(2);
   Slot   : scalarset(TAG_SLOTS);
-  Trk    : scalarset(2);
+  Ment   : scalarset(2);
   Wbb    : scalarset(2);
   ReqId  : 0..REQS-1;
   Count  : 0..REQS;
@@ -28,10 +29,10 @@ type
 
   Op       : enum { OP_READ, OP_WRITE_FULL, OP_WRITE_PART, OP_CLEAN_INV };
   ReqState : enum { REQ_QUEUED, REQ_WAITING, REQ_PRIMARY, REQ_DONE };
-  TrkKind  : enum { KIND_INSTALL, KIND_UNCACHED, KIND_INV_HIT, KIND_INV_MISS };
-  TrkPhase : enum { PHASE_WAIT, PHASE_READ, PHASE_WRITE, PHASE_ANSWERED };
+  MentKind : enum { KIND_INSTALL, KIND_UNCACHED, KIND_INV_HIT, KIND_INV_MISS };
+  MentPhase: enum { PHASE_WBB, PHASE_WAIT, PHASE_READ, PHASE_WRITE, PHASE_ANSWERED };
   CmdKind  : enum { CMD_INSTALL, CMD_INVALIDATE };
-  WbbState : enum { WBB_READY, WBB_WRITING };
+  WbbState : enum { WBB_RESERVED, WBB_READY, WBB_WRITING };
 
   Request: record
     op   : Op;
@@ -53,20 +54,24 @@ type
     rptr : Slot;
   end;
 
+  -- own: the primary itself, replayed once a write-back entry is handed to it
   PipeItem: record
     req   : ReqId;
     replay: boolean;
-    trk   : Trk;
+    own   : boolean;
+    ment  : Ment;
     gen   : boolean;
   end;
 
-  Tracker: record
+  MissEntry: record
     active : boolean;
     addr   : Addr;
     prim   : ReqId;
-    kind   : TrkKind;
-    phase  : TrkPhase;
+    kind   : MentKind;
+    phase  : MentPhase;
+    bound  : boolean;
     entry  : Entry;
+    wres   : Wbb;
     seq    : Seq;
     owns_wb: boolean;
     err    : boolean;
@@ -78,7 +83,8 @@ type
 
   Command: record
     kind    : CmdKind;
-    trk     : Trk;
+    ment    : Ment;
+    wres    : Wbb;
     seq     : Seq;
     slot    : Slot;
     entry   : Entry;
@@ -92,7 +98,7 @@ type
     vaddr   : Addr;
     vdom    : Dom;
     vvalue  : Value;
-    before  : array[Trk] of boolean;
+    before  : array[Ment] of boolean;
   end;
 
   WbbEntry: record
@@ -101,9 +107,9 @@ type
     addr   : Addr;
     dom    : Dom;
     value  : Value;
-    before : array[Trk] of boolean;
+    before : array[Ment] of boolean;
     owned  : boolean;
-    owner  : Trk;
+    owner  : Ment;
     older  : array[Wbb] of boolean;
   end;
 
@@ -117,7 +123,7 @@ var
   meta     : array[Entry] of Meta;
   data     : array[Entry] of Value;
   busy     : array[Entry] of boolean;
-  trk      : array[Trk] of Tracker;
+  ment     : array[Ment] of MissEntry;
   eng      : array[0..1] of Command;
   eng_n    : 0..2;
   seq_ctr  : Seq;
@@ -141,8 +147,8 @@ begin
   undefine meta;
   undefine data;
   for e: Entry do meta[e].valid := false; busy[e] := false; endfor;
-  undefine trk;
-  for t: Trk do trk[t].active := false; endfor;
+  undefine ment;
+  for t: Ment do ment[t].active := false; endfor;
   undefine eng;
   eng_n := 0;
   seq_ctr := 0;
@@ -160,8 +166,8 @@ end;
 
 function Locked(e: Entry): boolean;
 begin
-  return exists t: Trk do
-    trk[t].active & !isundefined(trk[t].entry) & trk[t].entry = e
+  return exists t: Ment do
+    ment[t].active & !isundefined(ment[t].entry) & ment[t].entry = e
   endexists;
 end;
 
@@ -184,13 +190,37 @@ end;
 
 function WbbHolds(a: Addr): boolean;
 begin
-  return exists w: Wbb do wbb[w].valid & wbb[w].addr = a endexists;
+  return exists w: Wbb do
+    wbb[w].valid & wbb[w].state != WBB_RESERVED & wbb[w].addr = a
+  endexists;
 end;
 
-function ReplayInPipe(t: Trk): boolean;
+function WbbFreeExists(): boolean;
+begin
+  return exists w: Wbb do !wbb[w].valid endexists;
+end;
+
+function FreeTrackers(): 0..TRACKERS;
+var n: 0..TRACKERS;
+begin
+  n := TRACKERS;
+  for t: Ment do
+    if ment[t].active then
+      if ment[t].bound then n := n - 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+function Reserved(t: Ment): boolean;
+begin
+  return !isundefined(ment[t].wres);
+end;
+
+function ReplayInPipe(t: Ment): boolean;
 begin
   return exists i: 0..PIPE-1 do
-    i < pipe_n & pipe[i].replay & pipe[i].trk = t
+    i < pipe_n & pipe[i].replay & pipe[i].ment = t
   endexists;
 end;
 
@@ -198,8 +228,8 @@ function Credits(): 0..4;
 var n: 0..4;
 begin
   n := 0;
-  for t: Trk do
-    if trk[t].active then n := n + 1; endif;
+  for t: Ment do
+    if ment[t].active then n := n + 1; endif;
   endfor;
   for i: 0..PIPE-1 do
     if i < pipe_n then
@@ -213,15 +243,15 @@ function Quiet(): boolean;
 begin
   return arrived = REQS & pipe_n = 0 & eng_n = 0
        & (forall r: ReqId do req[r].state = REQ_DONE endforall)
-       & (forall t: Trk do !trk[t].active endforall)
+       & (forall t: Ment do !ment[t].active endforall)
        & (forall w: Wbb do !wbb[w].valid endforall);
 end;
 
--- a write-back still owed to memory that tracker t must see
-function OwesTo(t: Trk; a: Addr; any_dom: boolean; d: Dom): boolean;
+-- a write-back still owed to memory that miss entry t must see
+function OwesTo(t: Ment; a: Addr; any_dom: boolean; d: Dom): boolean;
 begin
   return (exists w: Wbb do
-            wbb[w].valid & wbb[w].before[t] & wbb[w].addr = a &
+            wbb[w].valid & wbb[w].state != WBB_RESERVED & wbb[w].before[t] & wbb[w].addr = a &
             (any_dom | wbb[w].dom = d)
           endexists)
        | (exists i: 0..1 do
@@ -252,18 +282,18 @@ begin
   pipe_n := pipe_n - 1;
 end;
 
-procedure ChainPop(t: Trk);
+procedure ChainPop(t: Ment);
 begin
   for i: 0..REQS-2 do
-    if i + 1 < trk[t].count then
-      trk[t].chain[i] := trk[t].chain[i+1];
+    if i + 1 < ment[t].count then
+      ment[t].chain[i] := ment[t].chain[i+1];
     else
-      undefine trk[t].chain[i];
+      undefine ment[t].chain[i];
     endif;
   endfor;
-  undefine trk[t].chain[REQS-1];
-  trk[t].count := trk[t].count - 1;
-  trk[t].issued := trk[t].issued - 1;
+  undefine ment[t].chain[REQS-1];
+  ment[t].count := ment[t].count - 1;
+  ment[t].issued := ment[t].issued - 1;
 end;
 
 procedure EngPush();
@@ -278,15 +308,18 @@ begin
   seq_ctr := seq_ctr + 1;
 end;
 
-procedure WbbTake(w: Wbb; a: Addr; d: Dom; v: Value; owned: boolean; owner: Trk);
+procedure WbbTake(w: Wbb; a: Addr; d: Dom; v: Value; owned: boolean; owner: Ment);
 begin
-  for x: Wbb do wbb[w].older[x] := wbb[x].valid; endfor;
+  assert wbb[w].valid & wbb[w].state = WBB_RESERVED "a write-back fills its reservation";
+  for x: Wbb do
+    wbb[w].older[x] := wbb[x].valid & wbb[x].state != WBB_RESERVED;
+  endfor;
   wbb[w].valid := true;
   wbb[w].state := WBB_READY;
   wbb[w].addr := a;
   wbb[w].dom := d;
   wbb[w].value := v;
-  for x: Trk do wbb[w].before[x] := false; endfor;
+  for x: Ment do wbb[w].before[x] := false; endfor;
   wbb[w].owned := owned;
   if owned then wbb[w].owner := owner; else undefine wbb[w].owner; endif;
 end;
@@ -296,15 +329,29 @@ begin
   undefine wbb[w];
   wbb[w].valid := false;
   for x: Wbb do
-    if wbb[x].valid then wbb[x].older[w] := false; endif;
+    if wbb[x].valid & wbb[x].state != WBB_RESERVED then wbb[x].older[w] := false; endif;
   endfor;
 end;
 
+procedure WbbReserve(t: Ment; w: Wbb);
+begin
+  assert !wbb[w].valid "a reservation takes a free entry";
+  wbb[w].valid := true;
+  wbb[w].state := WBB_RESERVED;
+  ment[t].wres := w;
+end;
+
+procedure WbbGiveBack(t: Ment);
+begin
+  WbbFree(ment[t].wres);
+  undefine ment[t].wres;
+end;
+
 -- ghost: every write-back of the address already owed must land before t reads
-procedure Owe(t: Trk; a: Addr);
+procedure Owe(t: Ment; a: Addr);
 begin
   for w: Wbb do
-    if wbb[w].valid then
+    if wbb[w].valid & wbb[w].state != WBB_RESERVED then
       wbb[w].before[t] := wbb[w].addr = a;
     endif;
   endfor;
@@ -315,50 +362,55 @@ begin
   endfor;
 end;
 
-procedure Forget(t: Trk);
+procedure Forget(t: Ment);
 begin
   for w: Wbb do
-    if wbb[w].valid then wbb[w].before[t] := false; endif;
+    if wbb[w].valid & wbb[w].state != WBB_RESERVED then wbb[w].before[t] := false; endif;
   endfor;
   for i: 0..1 do
     if i < eng_n then eng[i].before[t] := false; endif;
   endfor;
 end;
 
--- new primary of a tracker, kind and memory action set by the caller
-procedure MakePrimary(t: Trk; r: ReqId; a: Addr);
+-- new primary of a miss entry, kind and memory action set by the caller
+procedure MakePrimary(t: Ment; r: ReqId; a: Addr);
 begin
-  if !trk[t].active then
-    trk[t].count := 0;
-    trk[t].issued := 0;
-    trk[t].gen := false;
+  if !ment[t].active then
+    ment[t].count := 0;
+    ment[t].issued := 0;
+    ment[t].gen := false;
   endif;
-  trk[t].active := true;
-  trk[t].addr := a;
-  trk[t].prim := r;
-  trk[t].phase := PHASE_WAIT;
-  undefine trk[t].kind;
-  undefine trk[t].entry;
-  trk[t].seq := seq_ctr;
-  trk[t].owns_wb := false;
-  trk[t].err := false;
+  if !ment[t].active then
+    undefine ment[t].wres;
+  endif;
+  ment[t].active := true;
+  ment[t].addr := a;
+  ment[t].prim := r;
+  ment[t].phase := PHASE_WAIT;
+  ment[t].bound := false;
+  undefine ment[t].kind;
+  undefine ment[t].entry;
+  ment[t].seq := seq_ctr;
+  ment[t].owns_wb := false;
+  ment[t].err := false;
   Forget(t);
   req[r].state := REQ_PRIMARY;
 end;
 
-procedure NewCommand(k: CmdKind; t: Trk; e: Entry; a: Addr; d: Dom);
+procedure NewCommand(k: CmdKind; t: Ment; e: Entry; a: Addr; d: Dom);
 begin
   NextSeq();
-  trk[t].seq := seq_ctr;
+  ment[t].seq := seq_ctr;
   eng[eng_n].kind := k;
-  eng[eng_n].trk := t;
+  eng[eng_n].ment := t;
   eng[eng_n].seq := seq_ctr;
   eng[eng_n].entry := e;
   eng[eng_n].addr := a;
   eng[eng_n].dom := d;
   eng[eng_n].resolved := false;
+  eng[eng_n].wres := ment[t].wres;
   eng[eng_n].victim := meta[e].valid;
-  for x: Trk do eng[eng_n].before[x] := false; endfor;
+  for x: Ment do eng[eng_n].before[x] := false; endfor;
   if meta[e].valid then
     busy[e] := true;
     eng[eng_n].vdirty := meta[e].dirty;
@@ -374,13 +426,28 @@ end;
 -- Decision
 -- =============================================================================
 
-procedure Decide(r: ReqId; t: Trk; install: boolean; s: Slot; e: Entry);
-var a: Addr; d: Dom; f: Entry; hs: Slot;
+-- A decision that will write a line to memory (install, Clean-Invalidate
+-- hit, uncached write) reserves a write-back entry first. Without a free one
+-- the request becomes the primary of its miss entry and waits, and it is
+-- decided again when an entry is handed to it.
+function NeedsWbb(r: ReqId; install: boolean): boolean;
+begin
+  if Hit(req[r].addr, req[r].dom) then return req[r].op = OP_CLEAN_INV; endif;
+  return req[r].op != OP_CLEAN_INV & (install | req[r].op != OP_READ);
+end;
+
+procedure Decide(r: ReqId; t: Ment; install: boolean; s: Slot; e: Entry; w: Wbb);
+var a: Addr; d: Dom; f: Entry; hs: Slot; needs: boolean;
 begin
   a := req[r].addr;
   d := req[r].dom;
+  needs := NeedsWbb(r, install);
 
-  if Hit(a, d) then
+  if needs & !(ment[t].active & Reserved(t)) & !WbbFreeExists() then
+    MakePrimary(t, r, a);
+    ment[t].phase := PHASE_WBB;
+
+  elsif Hit(a, d) then
     for x: Slot do
       if tag[x].valid & tag[x].addr = a & tag[x].dom = d & !busy[tag[x].fptr] then
         hs := x;
@@ -400,23 +467,34 @@ begin
       Respond(r);
     case OP_CLEAN_INV:
       MakePrimary(t, r, a);
-      trk[t].kind := KIND_INV_HIT;
-      trk[t].entry := f;
+      if !Reserved(t) then WbbReserve(t, w); endif;
+      ment[t].kind := KIND_INV_HIT;
+      ment[t].entry := f;
       NewCommand(CMD_INVALIDATE, t, f, a, d);
+      undefine ment[t].wres;
       Owe(t, a);
     endswitch;
+    if req[r].op != OP_CLEAN_INV & ment[t].active then
+      if ment[t].prim = r then
+        -- the primary's own replay hit
+        if Reserved(t) then WbbGiveBack(t); endif;
+        ment[t].phase := PHASE_ANSWERED;
+      endif;
+    endif;
 
   elsif req[r].op = OP_CLEAN_INV then
     MakePrimary(t, r, a);
-    trk[t].kind := KIND_INV_MISS;
+    ment[t].kind := KIND_INV_MISS;
     Owe(t, a);
 
   elsif install then
     MakePrimary(t, r, a);
-    trk[t].kind := KIND_INSTALL;
-    trk[t].entry := e;
+    if !Reserved(t) then WbbReserve(t, w); endif;
+    ment[t].kind := KIND_INSTALL;
+    ment[t].entry := e;
     claimed[s] := true;
     NewCommand(CMD_INSTALL, t, e, a, d);
+    undefine ment[t].wres;
     eng[eng_n-1].slot := s;
     eng[eng_n-1].write := req[r].op = OP_WRITE_FULL;
     if req[r].op = OP_WRITE_FULL then
@@ -426,7 +504,9 @@ begin
 
   else
     MakePrimary(t, r, a);
-    trk[t].kind := KIND_UNCACHED;
+    ment[t].kind := KIND_UNCACHED;
+    if needs & !Reserved(t) then WbbReserve(t, w); endif;
+    if !needs & Reserved(t) then WbbGiveBack(t); endif;
     Owe(t, a);
   endif;
 end;
@@ -443,37 +523,41 @@ ruleset op: Op; a: Addr; d: Dom do
     req[arrived].state := REQ_QUEUED;
     pipe[pipe_n].req := arrived;
     pipe[pipe_n].replay := false;
+    pipe[pipe_n].own := false;
     pipe_n := pipe_n + 1;
     arrived := arrived + 1;
   end;
 endruleset;
 
-ruleset t: Trk do
+ruleset t: Ment do
   rule "issue replay"
-    trk[t].active & trk[t].phase = PHASE_ANSWERED &
-    trk[t].issued < trk[t].count & pipe_n < PIPE
+    ment[t].active & ment[t].phase = PHASE_ANSWERED &
+    ment[t].issued < ment[t].count & pipe_n < PIPE
   ==>
   begin
-    pipe[pipe_n].req := trk[t].chain[trk[t].issued];
+    pipe[pipe_n].req := ment[t].chain[ment[t].issued];
     pipe[pipe_n].replay := true;
-    pipe[pipe_n].trk := t;
-    pipe[pipe_n].gen := trk[t].gen;
+    pipe[pipe_n].own := false;
+    pipe[pipe_n].ment := t;
+    pipe[pipe_n].gen := ment[t].gen;
     pipe_n := pipe_n + 1;
-    trk[t].issued := trk[t].issued + 1;
+    ment[t].issued := ment[t].issued + 1;
   end;
 endruleset;
 
--- The slot and entry stand for the free way and the generator draw. Uncached
--- service is offered whenever a conflict or four locked draws can occur.
-ruleset t: Trk; s: Slot; e: Entry; install: boolean do
+-- The slot, entry and write-back entry stand for the free way, the generator
+-- draw and the reserved entry. Uncached service is offered whenever a conflict
+-- or four locked draws can occur.
+ruleset t: Ment; s: Slot; e: Entry; install: boolean; w: Wbb do
   rule "decide"
     pipe_n > 0
   ==>
-  var r: ReqId; a: Addr; replay: boolean; misses: boolean; ok: boolean;
+  var r: ReqId; a: Addr; replay: boolean; own: boolean; misses: boolean; ok: boolean;
       stale: boolean;
   begin
     r := pipe[0].req;
     replay := pipe[0].replay;
+    own := pipe[0].own;
     a := req[r].addr;
 
     -- choice filter
@@ -486,49 +570,74 @@ ruleset t: Trk; s: Slot; e: Entry; install: boolean do
       ok := !FreeSlot() | AnyLocked();
     endif;
     if replay then
-      ok := ok & t = pipe[0].trk;
+      ok := ok & t = pipe[0].ment;
     else
-      ok := ok & !trk[t].active;
+      ok := ok & !ment[t].active;
+    endif;
+    if ok & NeedsWbb(r, install) & !(own & Reserved(t)) & WbbFreeExists() then
+      ok := !wbb[w].valid;
     endif;
 
     if ok then
-      if replay then
-        stale := pipe[0].gen != trk[t].gen;
+      if replay & !own then
+        stale := pipe[0].gen != ment[t].gen;
       endif;
       PipePop();
 
       if !replay then
-        if exists m: Trk do trk[m].active & trk[m].addr = a endexists then
+        if exists m: Ment do ment[m].active & ment[m].addr = a endexists then
           -- address-only merge
-          for m: Trk do
-            if trk[m].active & trk[m].addr = a then
-              trk[m].chain[trk[m].count] := r;
-              trk[m].count := trk[m].count + 1;
+          for m: Ment do
+            if ment[m].active & ment[m].addr = a then
+              ment[m].chain[ment[m].count] := r;
+              ment[m].count := ment[m].count + 1;
             endif;
           endfor;
           req[r].state := REQ_WAITING;
         else
-          Decide(r, t, install, s, e);
+          Decide(r, t, install, s, e, w);
         endif;
+
+      elsif own then
+        -- the primary decided again with its write-back entry
+        assert ment[t].prim = r & Reserved(t) "a handed entry replays its primary";
+        Decide(r, t, install, s, e, w);
 
       elsif stale then
         -- squashed, stays in the chain
 
       else
-        assert trk[t].chain[0] = r "replay in chain order";
+        assert ment[t].chain[0] = r "replay in chain order";
         ChainPop(t);
-        if trk[t].err then
+        if ment[t].err then
           Respond(r);
         else
           if !(Hit(a, req[r].dom) & req[r].op != OP_CLEAN_INV) then
-            -- new primary of the same tracker, later replays squash (R3)
-            trk[t].gen := !trk[t].gen;
-            trk[t].issued := 0;
+            -- new primary of the same miss entry, later replays squash (R3)
+            ment[t].gen := !ment[t].gen;
+            ment[t].issued := 0;
           endif;
-          Decide(r, t, install, s, e);
+          Decide(r, t, install, s, e, w);
         endif;
       endif;
     endif;
+  end;
+endruleset;
+
+-- a freed write-back entry goes to a waiting primary, which replays
+ruleset t: Ment; w: Wbb do
+  rule "write-back entry handed"
+    ment[t].active & ment[t].phase = PHASE_WBB & !Reserved(t) & !wbb[w].valid &
+    pipe_n < PIPE
+  ==>
+  begin
+    WbbReserve(t, w);
+    pipe[pipe_n].req := ment[t].prim;
+    pipe[pipe_n].replay := true;
+    pipe[pipe_n].own := true;
+    pipe[pipe_n].ment := t;
+    pipe[pipe_n].gen := ment[t].gen;
+    pipe_n := pipe_n + 1;
   end;
 endruleset;
 
@@ -536,47 +645,52 @@ endruleset;
 -- Install engine
 -- =============================================================================
 
-ruleset w: Wbb do
-  rule "engine resolve victim"
-    eng_n > 0 & !eng[0].resolved &
-    (!wbb[w].valid | !(eng[0].victim & eng[0].vdirty | eng[0].kind = CMD_INVALIDATE & meta[eng[0].entry].dirty))
-  ==>
-  var e: Entry; s: Slot;
-  begin
-    e := eng[0].entry;
-    if eng[0].kind = CMD_INSTALL then
-      if eng[0].victim then
-        assert meta[e].valid & busy[e] "victim still busy at metadata read";
-        assert meta[e].dirty = eng[0].vdirty "victim dirty bit stable";
-        if meta[e].dirty then
-          s := meta[e].rptr;
-          assert tag[s].addr = eng[0].vaddr & tag[s].dom = eng[0].vdom "victim tag";
-          assert data[e] = eng[0].vvalue "victim data is its line's last write";
-          WbbTake(w, tag[s].addr, tag[s].dom, data[e], false, eng[0].trk);
-          wbb[w].before := eng[0].before;
-        endif;
-      else
-        assert !meta[e].valid "drawn entry still free";
-      endif;
+-- the victim's metadata read, and its address and data into the reserved
+-- write-back entry, which a clean victim gives back
+rule "engine resolve victim"
+  eng_n > 0 & !eng[0].resolved
+==>
+var e: Entry; s: Slot; w: Wbb;
+begin
+  e := eng[0].entry;
+  w := eng[0].wres;
+  if eng[0].kind = CMD_INSTALL then
+    if eng[0].victim then
+      assert meta[e].valid & busy[e] "victim still busy at metadata read";
+      assert meta[e].dirty = eng[0].vdirty "victim dirty bit stable";
     else
-      assert meta[e].valid & busy[e] "invalidated line still present";
-      if meta[e].dirty then
-        assert data[e] = eng[0].vvalue "invalidated data is its line's last write";
-        WbbTake(w, eng[0].addr, eng[0].dom, data[e], true, eng[0].trk);
-        trk[eng[0].trk].owns_wb := true;
-      endif;
+      assert !meta[e].valid "drawn entry still free";
     endif;
-    eng[0].resolved := true;
-  end;
-endruleset;
+    if eng[0].victim & meta[e].dirty then
+      s := meta[e].rptr;
+      assert tag[s].addr = eng[0].vaddr & tag[s].dom = eng[0].vdom "victim tag";
+      assert data[e] = eng[0].vvalue "victim data is its line's last write";
+      WbbTake(w, tag[s].addr, tag[s].dom, data[e], false, eng[0].ment);
+      wbb[w].before := eng[0].before;
+    else
+      WbbFree(w);
+    endif;
+  else
+    assert meta[e].valid & busy[e] "invalidated line still present";
+    if meta[e].dirty then
+      assert data[e] = eng[0].vvalue "invalidated data is its line's last write";
+      WbbTake(w, eng[0].addr, eng[0].dom, data[e], true, eng[0].ment);
+      ment[eng[0].ment].owns_wb := true;
+    else
+      WbbFree(w);
+    endif;
+  endif;
+  undefine eng[0].wres;
+  eng[0].resolved := true;
+end;
 
 rule "engine write tags and mark"
   eng_n > 0 & eng[0].resolved
 ==>
-var e: Entry; s: Slot; t: Trk;
+var e: Entry; s: Slot; t: Ment;
 begin
   e := eng[0].entry;
-  t := eng[0].trk;
+  t := eng[0].ment;
   if eng[0].kind = CMD_INSTALL then
     if meta[e].valid then
       undefine tag[meta[e].rptr];
@@ -595,8 +709,8 @@ begin
     if eng[0].write then
       data[e] := eng[0].value;
       copy[eng[0].addr][eng[0].dom] := eng[0].value;
-      Respond(trk[t].prim);
-      trk[t].phase := PHASE_ANSWERED;
+      Respond(ment[t].prim);
+      ment[t].phase := PHASE_ANSWERED;
     else
       undefine data[e];
     endif;
@@ -615,22 +729,22 @@ begin
 end;
 
 -- =============================================================================
--- Tracker memory actions
+-- Memory actions
 -- =============================================================================
 
 -- read or partial write that installed, uncached access, clean-invalidate miss
-function WaitsOnMemory(t: Trk): boolean;
+function WaitsOnMemory(t: Ment): boolean;
 begin
-  return trk[t].active & trk[t].phase = PHASE_WAIT & trk[t].kind != KIND_INV_HIT &
-         !(trk[t].kind = KIND_INSTALL & req[trk[t].prim].op = OP_WRITE_FULL);
+  return ment[t].active & ment[t].phase = PHASE_WAIT & ment[t].kind != KIND_INV_HIT &
+         !(ment[t].kind = KIND_INSTALL & req[ment[t].prim].op = OP_WRITE_FULL);
 end;
 
 -- memory read error, or a write-back it waited on failed
-procedure FailPrimary(t: Trk);
+procedure FailPrimary(t: Ment);
 var e: Entry;
 begin
-  if trk[t].kind = KIND_INSTALL then
-    e := trk[t].entry;
+  if ment[t].kind = KIND_INSTALL then
+    e := ment[t].entry;
     assert meta[e].valid "released entry is installed";
     undefine copy[tag[meta[e].rptr].addr][tag[meta[e].rptr].dom];
     undefine tag[meta[e].rptr];
@@ -639,48 +753,60 @@ begin
     meta[e].valid := false;
     undefine data[e];
   endif;
-  undefine trk[t].entry;
-  Respond(trk[t].prim);
-  trk[t].err := true;
-  trk[t].phase := PHASE_ANSWERED;
+  undefine ment[t].entry;
+  Respond(ment[t].prim);
+  ment[t].err := true;
+  ment[t].phase := PHASE_ANSWERED;
 end;
 
-ruleset t: Trk; w: Wbb do
-  rule "tracker acts on memory"
-    WaitsOnMemory(t) & mark_seq >= trk[t].seq & !WbbHolds(trk[t].addr) &
-    (trk[t].kind != KIND_UNCACHED | req[trk[t].prim].op = OP_READ | !wbb[w].valid)
+-- A read binds a tracker (its ARID) as its AR issues and frees it with the
+-- R data, so misses can wait for a tracker while they hold their entries.
+function IssuesRead(t: Ment): boolean;
+begin
+  return !ment[t].err &
+         (ment[t].kind = KIND_INSTALL |
+          ment[t].kind = KIND_UNCACHED & req[ment[t].prim].op = OP_READ);
+end;
+
+ruleset t: Ment do
+  rule "miss entry acts on memory"
+    WaitsOnMemory(t) & mark_seq >= ment[t].seq & !WbbHolds(ment[t].addr) &
+    (!IssuesRead(t) | FreeTrackers() > 0)
   ==>
   var r: ReqId; a: Addr;
   begin
-    r := trk[t].prim;
-    a := trk[t].addr;
-    if trk[t].err then
+    r := ment[t].prim;
+    a := ment[t].addr;
+    if ment[t].err then
+      if Reserved(t) then WbbGiveBack(t); endif;
       FailPrimary(t);
-    elsif trk[t].kind = KIND_INV_MISS then
+    elsif ment[t].kind = KIND_INV_MISS then
       assert !OwesTo(t, a, false, req[r].dom) "memory holds the domain's data after clean-invalidate";
       Respond(r);
-      trk[t].phase := PHASE_ANSWERED;
-    elsif trk[t].kind = KIND_UNCACHED & req[r].op != OP_READ then
-      WbbTake(w, a, req[r].dom, Version(r), true, t);
-      trk[t].owns_wb := true;
-      trk[t].phase := PHASE_WRITE;
+      ment[t].phase := PHASE_ANSWERED;
+    elsif ment[t].kind = KIND_UNCACHED & req[r].op != OP_READ then
+      WbbTake(ment[t].wres, a, req[r].dom, Version(r), true, t);
+      undefine ment[t].wres;
+      ment[t].owns_wb := true;
+      ment[t].phase := PHASE_WRITE;
     else
-      trk[t].phase := PHASE_READ;
+      ment[t].bound := true;
+      ment[t].phase := PHASE_READ;
     endif;
   end;
 endruleset;
 
-ruleset t: Trk do
+ruleset t: Ment do
   rule "clean-invalidate hit answers"
-    trk[t].active & trk[t].kind = KIND_INV_HIT & trk[t].phase = PHASE_WAIT &
-    mark_seq >= trk[t].seq & !trk[t].owns_wb
+    ment[t].active & ment[t].kind = KIND_INV_HIT & ment[t].phase = PHASE_WAIT &
+    mark_seq >= ment[t].seq & !ment[t].owns_wb
   ==>
   begin
-    assert trk[t].err | !OwesTo(t, trk[t].addr, false, req[trk[t].prim].dom)
+    assert ment[t].err | !OwesTo(t, ment[t].addr, false, req[ment[t].prim].dom)
       "memory holds the domain's data after clean-invalidate";
-    Respond(trk[t].prim);
-    undefine trk[t].entry;
-    trk[t].phase := PHASE_ANSWERED;
+    Respond(ment[t].prim);
+    undefine ment[t].entry;
+    ment[t].phase := PHASE_ANSWERED;
   end;
 endruleset;
 
@@ -688,21 +814,22 @@ endruleset;
 -- Memory
 -- =============================================================================
 
-ruleset t: Trk; good: boolean do
+ruleset t: Ment; good: boolean do
   rule "memory read response"
-    trk[t].active & trk[t].phase = PHASE_READ
+    ment[t].active & ment[t].phase = PHASE_READ
   ==>
   var r: ReqId; a: Addr; d: Dom;
   begin
-    r := trk[t].prim;
-    a := trk[t].addr;
+    r := ment[t].prim;
+    a := ment[t].addr;
     d := req[r].dom;
+    ment[t].bound := false;
     if !good then
       FailPrimary(t);
     else
       assert !OwesTo(t, a, true, d) "memory read sees every earlier write-back";
-      if trk[t].kind = KIND_INSTALL then
-        data[trk[t].entry] := mem[a];
+      if ment[t].kind = KIND_INSTALL then
+        data[ment[t].entry] := mem[a];
         copy[a][d] := mem[a];
       endif;
       if req[r].op = OP_READ then
@@ -710,15 +837,15 @@ ruleset t: Trk; good: boolean do
       else
         -- partial write replays ahead of its waiters to merge its bytes
         for i: 0..REQS-2 do
-          if REQS - 1 - i <= trk[t].count then
-            trk[t].chain[REQS-1-i] := trk[t].chain[REQS-2-i];
+          if REQS - 1 - i <= ment[t].count then
+            ment[t].chain[REQS-1-i] := ment[t].chain[REQS-2-i];
           endif;
         endfor;
-        trk[t].chain[0] := r;
-        trk[t].count := trk[t].count + 1;
+        ment[t].chain[0] := r;
+        ment[t].count := ment[t].count + 1;
         req[r].state := REQ_WAITING;
       endif;
-      trk[t].phase := PHASE_ANSWERED;
+      ment[t].phase := PHASE_ANSWERED;
     endif;
   end;
 endruleset;
@@ -727,7 +854,8 @@ ruleset w: Wbb do
   rule "write address"
     wbb[w].valid & wbb[w].state = WBB_READY &
     !(exists x: Wbb do
-        wbb[w].older[x] & wbb[x].valid & wbb[x].addr = wbb[w].addr
+        wbb[w].older[x] & wbb[x].valid & wbb[x].state != WBB_RESERVED &
+        wbb[x].addr = wbb[w].addr
       endexists)
   ==>
   begin
@@ -739,27 +867,27 @@ ruleset w: Wbb; good: boolean do
   rule "memory write response"
     wbb[w].valid & wbb[w].state = WBB_WRITING
   ==>
-  var a: Addr; t: Trk;
+  var a: Addr; t: Ment;
   begin
     a := wbb[w].addr;
     if good then
       mem[a] := wbb[w].value;
     else
       mem[a] := POISON;
-      for x: Trk do
-        if WaitsOnMemory(x) & trk[x].addr = a then
-          trk[x].err := true;
+      for x: Ment do
+        if WaitsOnMemory(x) & ment[x].addr = a then
+          ment[x].err := true;
         endif;
       endfor;
     endif;
     if wbb[w].owned then
       t := wbb[w].owner;
-      assert trk[t].active & trk[t].owns_wb "write owner waits";
-      trk[t].owns_wb := false;
-      trk[t].err := !good;
-      if trk[t].kind = KIND_UNCACHED then
-        Respond(trk[t].prim);
-        trk[t].phase := PHASE_ANSWERED;
+      assert ment[t].active & ment[t].owns_wb "write owner waits";
+      ment[t].owns_wb := false;
+      ment[t].err := !good;
+      if ment[t].kind = KIND_UNCACHED then
+        Respond(ment[t].prim);
+        ment[t].phase := PHASE_ANSWERED;
       endif;
     endif;
     WbbFree(w);
@@ -770,15 +898,15 @@ endruleset;
 -- Retirement and restart
 -- =============================================================================
 
-ruleset t: Trk do
-  rule "tracker retires"
-    trk[t].active & trk[t].phase = PHASE_ANSWERED & trk[t].count = 0 &
-    req[trk[t].prim].state = REQ_DONE & !ReplayInPipe(t)
+ruleset t: Ment do
+  rule "miss entry retires"
+    ment[t].active & ment[t].phase = PHASE_ANSWERED & ment[t].count = 0 &
+    req[ment[t].prim].state = REQ_DONE & !ReplayInPipe(t)
   ==>
   begin
     Forget(t);
-    undefine trk[t];
-    trk[t].active := false;
+    undefine ment[t];
+    ment[t].active := false;
   end;
 endruleset;
 
@@ -815,15 +943,27 @@ invariant "valid tag and metadata point at each other"
     !tag[x].valid | (meta[tag[x].fptr].valid & meta[tag[x].fptr].rptr = x)
   endforall;
 
+invariant "a reserved write-back entry belongs to one waiting user"
+  forall w: Wbb do
+    !wbb[w].valid | wbb[w].state != WBB_RESERVED |
+    (exists t: Ment do ment[t].active & !isundefined(ment[t].wres) & ment[t].wres = w endexists) |
+    (exists i: 0..1 do i < eng_n & !isundefined(eng[i].wres) & eng[i].wres = w endexists)
+  endforall;
+
+invariant "trackers bound to reads only"
+  forall t: Ment do
+    !ment[t].active | !ment[t].bound | ment[t].phase = PHASE_READ
+  endforall;
+
 invariant "one AXI write per address"
   forall x: Wbb do forall y: Wbb do
     x = y | !wbb[x].valid | !wbb[y].valid | wbb[x].state != WBB_WRITING |
     wbb[y].state != WBB_WRITING | wbb[x].addr != wbb[y].addr
   endforall endforall;
 
-invariant "one tracker per address"
-  forall x: Trk do forall y: Trk do
-    x = y | !trk[x].active | !trk[y].active | trk[x].addr != trk[y].addr
+invariant "one miss entry per address"
+  forall x: Ment do forall y: Ment do
+    x = y | !ment[x].active | !ment[y].active | ment[x].addr != ment[y].addr
   endforall endforall;
 
 liveness "every request is answered" Quiet();

@@ -11,19 +11,20 @@ const
   REQS    : 3;
   LOCS    : 4;
   ENTRIES : 2;
-  TRKS    : 2;
+  MENTS    : 2;
+  TRACKERS : 1;
   PEND    : 2;
   DQ      : 4;
   SEQ_MAX : 7;
   DRAWS   : 4;
-  MEM_B   : TRKS + 1;
+  MEM_B   : MENTS + 1;
 
 type
   ReqId : 0..REQS-1;
   Count : 0..REQS;
   Loc   : 0..LOCS-1;
   Entry : 0..ENTRIES-1;
-  Trk   : 0..TRKS-1;
+  Ment   : 0..MENTS-1;
   Addr  : 0..1;
   Dom   : 0..1;
   Seq   : 0..SEQ_MAX;
@@ -33,7 +34,9 @@ type
   DecKind  : enum { DEC_ALLOC, DEC_MERGE, DEC_PRIMARY, DEC_DONE };
   CmdKind  : enum { DC_READ, DC_WRITE, DC_VICTIM, DC_MARK };
   Step     : enum { STEP_META, STEP_VTAG, STEP_TAGW };
-  Phase    : enum { PHASE_WAIT, PHASE_READ, PHASE_ANSWERED };
+  -- PHASE_WBB waits for a write-back entry, PHASE_OWN holds a handed one
+  -- until its primary replays
+  Phase    : enum { PHASE_WBB, PHASE_OWN, PHASE_WAIT, PHASE_READ, PHASE_ANSWERED };
 
   -- compare result of one way: invalid, occupied (claimed, busy or another
   -- line) or a hit on the operation's own line
@@ -71,7 +74,7 @@ type
     loc   : Loc;
     line  : Line;
     write : boolean;
-    trk   : Trk;
+    ment  : Ment;
     seq   : Seq;
     step  : Step;
     victim: boolean;
@@ -89,7 +92,7 @@ type
     fill : boolean;
   end;
 
-  Tracker: record
+  MissEntry: record
     active   : boolean;
     addr     : Addr;
     prim     : ReqId;
@@ -100,6 +103,7 @@ type
     chain    : array[ReqId] of ReqId;
     count    : Count;
     replaying: boolean;
+    bound    : boolean;
     matched  : boolean;
     matched_r: boolean;
   end;
@@ -107,13 +111,14 @@ type
   Decision: record
     kind     : DecKind;
     req      : ReqId;
-    trk      : Trk;
-    trk_valid: boolean;
+    ment     : Ment;
+    ment_valid: boolean;
     seq      : Seq;
     line     : Line;
     cmd      : boolean;
     cmd_c    : Command;
     draw     : boolean;
+    wbb_wait : boolean;
     entry    : Entry;
     loc      : Loc;
   end;
@@ -121,7 +126,7 @@ type
   -- what a decision would do, for the comparison with serial execution
   Outcome: record
     merge: boolean;
-    trk  : Trk;
+    ment : Ment;
     hit  : boolean;
     fptr : Entry;
     free : boolean;
@@ -138,11 +143,13 @@ var
   pend_n   : 0..PEND;
   seq_ctr  : Seq;
   mark_seq : Seq;
-  trk      : array[Trk] of Tracker;
+  ment     : array[Ment] of MissEntry;
   dq       : array[0..DQ-1] of Command;
   dq_n     : 0..DQ;
   wbb_valid: boolean;
   wbb_addr : Addr;
+  wbb_res  : boolean;
+  wbb_owner: Ment;
 
   -- data command register of the decision
   dcmd_v   : boolean;
@@ -152,7 +159,8 @@ var
   lv       : boolean;
   l_req    : ReqId;
   l_replay : boolean;
-  l_trk    : Trk;
+  l_own    : boolean;
+  l_ment    : Ment;
   l_tag    : array[Loc] of Tag;
   l_fresh  : boolean;
 
@@ -160,11 +168,12 @@ var
   cv       : boolean;
   c_req    : ReqId;
   c_replay : boolean;
-  c_trk    : Trk;
+  c_own    : boolean;
+  c_ment    : Ment;
   c_way    : array[Loc] of WayState;
   c_hfptr  : Entry;
   c_match  : boolean;
-  c_mtrk   : Trk;
+  c_mment   : Ment;
   c_cand   : Entry;
   c_locked : boolean;
   c_draws  : 0..DRAWS;
@@ -183,15 +192,15 @@ var
 procedure ClearLookup();
 begin
   lv := false;
-  undefine l_req; undefine l_replay; undefine l_trk; undefine l_tag;
+  undefine l_req; undefine l_replay; undefine l_own; undefine l_ment; undefine l_tag;
   undefine l_fresh;
 end;
 
 procedure ClearCompare();
 begin
   cv := false;
-  undefine c_req; undefine c_replay; undefine c_trk; undefine c_way;
-  undefine c_hfptr; undefine c_match; undefine c_mtrk;
+  undefine c_req; undefine c_replay; undefine c_own; undefine c_ment; undefine c_way;
+  undefine c_hfptr; undefine c_match; undefine c_mment;
   undefine c_cand; undefine c_locked; undefine c_draws;
   undefine c_held; undefine c_stale; undefine c_tag;
 end;
@@ -234,12 +243,14 @@ begin
   pend_n := 0;
   seq_ctr := 0;
   mark_seq := 0;
-  undefine trk;
-  for t: Trk do trk[t].active := false; endfor;
+  undefine ment;
+  for t: Ment do ment[t].active := false; endfor;
   undefine dq;
   dq_n := 0;
   wbb_valid := false;
   undefine wbb_addr;
+  wbb_res := false;
+  undefine wbb_owner;
   dcmd_v := false;
   undefine dcmd;
   ClearLookup();
@@ -258,11 +269,11 @@ begin
   return exists i: 0..PEND-1 do i < pend_n & pend[i].loc = l endexists;
 end;
 
--- trackers already include the decision presented this cycle
+-- miss entries already include the decision presented this cycle
 function Locked(e: Entry): boolean;
 begin
-  return exists t: Trk do
-    trk[t].active & trk[t].install & trk[t].entry = e
+  return exists t: Ment do
+    ment[t].active & ment[t].install & ment[t].entry = e
   endexists;
 end;
 
@@ -273,7 +284,7 @@ end;
 
 function Search(a: Addr): boolean;
 begin
-  return exists t: Trk do trk[t].active & trk[t].addr = a endexists;
+  return exists t: Ment do ment[t].active & ment[t].addr = a endexists;
 end;
 
 procedure Push(c: Command);
@@ -299,8 +310,8 @@ function Credits(): 0..5;
 var n: 0..5;
 begin
   n := 0;
-  for t: Trk do
-    if trk[t].active then n := n + 1; endif;
+  for t: Ment do
+    if ment[t].active then n := n + 1; endif;
   endfor;
   if lv then
     if !l_replay then n := n + 1; endif;
@@ -314,38 +325,51 @@ begin
   return n;
 end;
 
-function ReplayReady(t: Trk): boolean;
+function ReplayReady(t: Ment): boolean;
 begin
-  return trk[t].active & trk[t].phase = PHASE_ANSWERED & trk[t].count > 0 &
-         !trk[t].replaying;
+  return ment[t].active & ment[t].phase = PHASE_ANSWERED & ment[t].count > 0 &
+         !ment[t].replaying;
 end;
 
-procedure Answer(t: Trk);
+procedure Answer(t: Ment);
 begin
-  Respond(trk[t].prim);
-  trk[t].phase := PHASE_ANSWERED;
+  Respond(ment[t].prim);
+  ment[t].phase := PHASE_ANSWERED;
+  ment[t].bound := false;
+end;
+
+function FreeTrackers(): 0..TRACKERS;
+var n: 0..TRACKERS;
+begin
+  n := TRACKERS;
+  for t: Ment do
+    if ment[t].active then
+      if ment[t].bound then n := n - 1; endif;
+    endif;
+  endfor;
+  return n;
 end;
 
 function Quiet(): boolean;
 begin
   return arrived = REQS & !lv & !cv & !ov & !dcmd_v & pend_n = 0 & dq_n = 0 &
-         !wbb_valid
+         !wbb_valid & !wbb_res
        & (forall r: ReqId do req[r].state = REQ_DONE endforall)
-       & (forall t: Trk do !trk[t].active endforall);
+       & (forall t: Ment do !ment[t].active endforall);
 end;
 
 -- Outcome of request r if every older operation had finished: live tags,
--- pending list and trackers at the start of the decision cycle.
+-- pending list and miss entries at the start of the decision cycle.
 function Serial(r: ReqId; replay: boolean): Outcome;
 var s: Outcome;
 begin
   undefine s;
   s.merge := false;
   if !replay then
-    for t: Trk do
-      if trk[t].active & trk[t].addr = req[r].line.addr then
+    for t: Ment do
+      if ment[t].active & ment[t].addr = req[r].line.addr then
         s.merge := true;
-        s.trk := t;
+        s.ment := t;
       endif;
     endfor;
   endif;
@@ -403,7 +427,7 @@ end;
 
 -- One firing is one clock cycle. The request offered, the generator word and
 -- the memory event are the inputs. A memory event answers the read of
--- tracker mem_event - 1, or gives the write-back its B response (MEM_B).
+-- miss entry mem_event - 1, or gives the write-back its B response (MEM_B).
 -- Inputs that the cycle cannot use are held at 0.
 ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0..MEM_B do
   rule "cycle"
@@ -412,21 +436,21 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
     (draw = 0 | lv | cv) &
     (mem_event = 0 |
      (mem_event = MEM_B & wbb_valid) |
-     (mem_event >= 1 & mem_event <= TRKS & trk[mem_event - 1].active &
-      trk[mem_event - 1].phase = PHASE_READ))
+     (mem_event >= 1 & mem_event <= MENTS & ment[mem_event - 1].active &
+      ment[mem_event - 1].phase = PHASE_READ))
   ==>
   var start_n: 0..PEND; maint: boolean;
-      retire: boolean; fired: boolean; t: Trk; e: Entry; l: Loc;
+      retire: boolean; fired: boolean; t: Ment; e: Entry; l: Loc;
       r: ReqId; c: Command; pn: Pending; nd: Decision; s: Outcome;
       free_l: boolean; hit: boolean; taken: boolean; read: boolean;
-      pin_v: boolean; pin_t: Trk; engine_cmd: boolean; dcmd_take: boolean;
+      pin_v: boolean; pin_t: Ment; engine_cmd: boolean; dcmd_take: boolean;
   begin
     -- search pin as driven in this cycle
     pin_v := false;
     if cv then
       if c_held & c_match then
         pin_v := true;
-        pin_t := c_mtrk;
+        pin_t := c_mment;
       endif;
     endif;
 
@@ -440,8 +464,8 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
       case DC_WRITE:
         if c.fill then
           content[c.entry] := c.line;
-          for x: Trk do
-            if trk[x].active & trk[x].prim = c.req & trk[x].phase = PHASE_WAIT then
+          for x: Ment do
+            if ment[x].active & ment[x].prim = c.req & ment[x].phase = PHASE_WAIT then
               Answer(x);
             endif;
           endfor;
@@ -470,39 +494,44 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
     endif;
     dcmd_take := dcmd_v & !engine_cmd;
 
-    -- decision presented to the trackers (made last cycle)
+    -- decision presented to the miss entries (made last cycle)
     if ov then
-      if o.trk_valid then t := o.trk; endif;
+      if o.ment_valid then t := o.ment; endif;
       switch o.kind
       case DEC_ALLOC:
-        assert !trk[t].active "allocation takes a free tracker";
-        trk[t].active := true;
-        trk[t].addr := o.line.addr;
-        trk[t].count := 0;
-        trk[t].replaying := false;
-        trk[t].matched := false;
-        trk[t].matched_r := false;
+        assert !ment[t].active "allocation takes a free miss entry";
+        ment[t].active := true;
+        ment[t].bound := false;
+        ment[t].addr := o.line.addr;
+        ment[t].count := 0;
+        ment[t].replaying := false;
+        ment[t].matched := false;
+        ment[t].matched_r := false;
       case DEC_PRIMARY:
-        assert trk[t].active & trk[t].replaying "replay of an active tracker";
-        trk[t].replaying := false;
+        assert ment[t].active & ment[t].replaying "replay of an active miss entry";
+        ment[t].replaying := false;
       case DEC_MERGE:
-        assert trk[t].active & trk[t].addr = o.line.addr "merge names an active tracker";
-        trk[t].chain[trk[t].count] := o.req;
-        trk[t].count := trk[t].count + 1;
+        assert ment[t].active & ment[t].addr = o.line.addr "merge names an active miss entry";
+        ment[t].chain[ment[t].count] := o.req;
+        ment[t].count := ment[t].count + 1;
       case DEC_DONE:
-        if o.trk_valid then trk[t].replaying := false; endif;
+        if o.ment_valid then ment[t].replaying := false; endif;
       endswitch;
       if o.kind = DEC_ALLOC | o.kind = DEC_PRIMARY then
-        trk[t].prim := o.req;
-        trk[t].install := o.draw;
+        ment[t].prim := o.req;
+        ment[t].install := o.draw;
         if o.draw then
-          trk[t].entry := o.entry;
-          trk[t].seq := o.seq;
+          ment[t].entry := o.entry;
+          ment[t].seq := o.seq;
         else
-          undefine trk[t].entry;
-          trk[t].seq := seq_ctr;
+          undefine ment[t].entry;
+          ment[t].seq := seq_ctr;
         endif;
-        trk[t].phase := PHASE_WAIT;
+        if o.wbb_wait then
+          ment[t].phase := PHASE_WBB;
+        else
+          ment[t].phase := PHASE_WAIT;
+        endif;
       endif;
     endif;
 
@@ -525,9 +554,9 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
 
       -- result of serial execution
       s := Serial(r, c_replay);
-      assert s.merge = (!c_replay & c_match) "decision sees every older tracker change";
+      assert s.merge = (!c_replay & c_match) "decision sees every older miss entry change";
       if s.merge then
-        assert s.trk = c_mtrk "decision sees every older tracker change";
+        assert s.ment = c_mment "decision sees every older miss entry change";
       elsif c_stale = CURRENT then
         assert s.hit = hit & (!hit | s.fptr = c_hfptr)
           "decision sees every older tag write (hit)";
@@ -539,11 +568,12 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
       nd.line := req[r].line;
       nd.cmd := false;
       nd.draw := false;
-      nd.trk_valid := true;
+      nd.wbb_wait := false;
+      nd.ment_valid := true;
 
       if !c_replay & c_match then
         nd.kind := DEC_MERGE;
-        nd.trk := c_mtrk;
+        nd.ment := c_mment;
         req[r].state := REQ_WAITING;
         fired := true;
 
@@ -551,6 +581,7 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
         cover "hit holds on the data command register" true;
 
       elsif hit then
+        assert !c_own "a primary replayed with its write-back entry finds no copy";
         e := c_hfptr;
         nd.kind := DEC_DONE;
         nd.cmd := true;
@@ -564,25 +595,38 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
           nd.cmd_c.kind := DC_WRITE;
           meta[e].dirty := true;
         endif;
-        nd.trk_valid := c_replay;
-        if c_replay then nd.trk := c_trk; endif;
+        nd.ment_valid := c_replay;
+        if c_replay then nd.ment := c_ment; endif;
         fired := true;
 
       else
         if c_replay then
           nd.kind := DEC_PRIMARY;
-          nd.trk := c_trk;
+          nd.ment := c_ment;
         else
           nd.kind := DEC_ALLOC;
-          for x: Trk do
-            if !trk[x].active then nd.trk := x; endif;
+          for x: Ment do
+            if !ment[x].active then nd.ment := x; endif;
           endfor;
-          assert !isundefined(nd.trk) "credit guarantees a tracker";
+          assert !isundefined(nd.ment) "credit guarantees a miss entry";
         endif;
 
         if !free_l | c_draws = DRAWS then
           -- conflict or four locked draws: uncached
           cover "miss goes uncached after four locked draws" free_l;
+          if c_own then
+            wbb_res := false;
+            undefine wbb_owner;
+          endif;
+          req[r].state := REQ_PRIMARY;
+          fired := true;
+        elsif !c_own & (wbb_valid | wbb_res) then
+          -- no write-back entry to reserve: the miss keeps its entry and
+          -- waits without drawing
+          cover "install waits for a write-back entry" true;
+          nd.wbb_wait := true;
+          undefine c_cand;
+          undefine c_locked;
           req[r].state := REQ_PRIMARY;
           fired := true;
         elsif pend_n = PEND then
@@ -597,6 +641,12 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
           assert !Locked(c_cand) & !Busy(c_cand) "two installs draw one entry";
           assert !tag[l].valid & !Claimed(l) "two installs claim one location";
           assert seq_ctr < SEQ_MAX "seq range";
+          if c_own then
+            assert wbb_res & wbb_owner = nd.ment "a replayed primary installs with its handed entry";
+          else
+            wbb_res := true;
+            wbb_owner := nd.ment;
+          endif;
           seq_ctr := seq_ctr + 1;
           nd.draw := true;
           nd.entry := c_cand;
@@ -606,7 +656,7 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
           pend[pend_n].loc := l;
           pend[pend_n].line := req[r].line;
           pend[pend_n].write := req[r].op = OP_WRITE;
-          pend[pend_n].trk := nd.trk;
+          pend[pend_n].ment := nd.ment;
           pend[pend_n].req := r;
           pend[pend_n].seq := seq_ctr;
           pend[pend_n].step := STEP_META;
@@ -633,12 +683,21 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
         else
           pn.step := STEP_TAGW;
         endif;
+        assert wbb_res & wbb_owner = pn.ment "an install holds its write-back entry";
+        if pn.step = STEP_TAGW then
+          -- a clean or free victim gives the entry back
+          wbb_res := false;
+          undefine wbb_owner;
+        endif;
       case STEP_VTAG:
         -- victim tag read for its address, then the write-back entry
         if !wbb_valid then
           cover "dirty victim tag read" true;
           maint := true;
           assert tag[pn.vloc].valid & tag[pn.vloc].fptr = e "victim tag found by RPTR";
+          assert wbb_res & wbb_owner = pn.ment "a dirty victim fills its reserved entry";
+          wbb_res := false;
+          undefine wbb_owner;
           wbb_valid := true;
           wbb_addr := tag[pn.vloc].line.addr;
           undefine c;
@@ -723,17 +782,17 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
     if fired then ClearCompare(); endif;
 
     -- compare stage: search every cycle, move on with RAM data of last cycle
-    for x: Trk do
-      if trk[x].active then
-        trk[x].matched_r := trk[x].matched;
-        trk[x].matched := false;
+    for x: Ment do
+      if ment[x].active then
+        ment[x].matched_r := ment[x].matched;
+        ment[x].matched := false;
       endif;
     endfor;
     if lv then
-      for x: Trk do
-        if trk[x].active & trk[x].addr = req[l_req].line.addr &
-           !(l_replay & x = l_trk) then
-          trk[x].matched := true;
+      for x: Ment do
+        if ment[x].active & ment[x].addr = req[l_req].line.addr &
+           !(l_replay & x = l_ment) then
+          ment[x].matched := true;
         endif;
       endfor;
     endif;
@@ -747,14 +806,15 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
       cv := true;
       c_req := l_req;
       c_replay := l_replay;
-      if l_replay then c_trk := l_trk; endif;
+      c_own := l_own;
+      if l_replay then c_ment := l_ment; endif;
       Compare(l_tag, l_req, retire, start_n);
       c_match := false;
-      for x: Trk do
-        if trk[x].active & trk[x].addr = req[l_req].line.addr &
-           !(l_replay & x = l_trk) then
+      for x: Ment do
+        if ment[x].active & ment[x].addr = req[l_req].line.addr &
+           !(l_replay & x = l_ment) then
           c_match := true;
-          c_mtrk := x;
+          c_mment := x;
         endif;
       endfor;
       c_draws := 0;
@@ -769,7 +829,7 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
            nd.line.addr = req[c_req].line.addr then
           cover "merge by forwarding" !c_match;
           c_match := true;
-          c_mtrk := nd.trk;
+          c_mment := nd.ment;
         endif;
         if nd.draw then
           cover "claimed way forwarded" c_way[nd.loc] = WAY_INVALID;
@@ -791,7 +851,7 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
         undefine c_cand;
         undefine c_locked;
       endif;
-      if !c_match then undefine c_mtrk; endif;
+      if !c_match then undefine c_mment; endif;
       ClearLookup();
     endif;
     if lv then l_fresh := false; endif;
@@ -821,26 +881,38 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
     endif;
     if !maint & !read then
       taken := false;
-      for x: Trk do
+      for x: Ment do
+        if !taken & ment[x].active & ment[x].phase = PHASE_OWN & !ment[x].replaying then
+          taken := true;
+          lv := true;
+          l_req := ment[x].prim;
+          l_replay := true;
+          l_own := true;
+          l_ment := x;
+          ment[x].replaying := true;
+        endif;
+      endfor;
+      for x: Ment do
         if !taken & ReplayReady(x) then
           taken := true;
           lv := true;
-          l_req := trk[x].chain[0];
+          l_req := ment[x].chain[0];
           l_replay := true;
-          l_trk := x;
-          trk[x].replaying := true;
+          l_own := false;
+          l_ment := x;
+          ment[x].replaying := true;
           for i: 0..REQS-2 do
-            if i + 1 < trk[x].count then
-              trk[x].chain[i] := trk[x].chain[i+1];
+            if i + 1 < ment[x].count then
+              ment[x].chain[i] := ment[x].chain[i+1];
             else
-              undefine trk[x].chain[i];
+              undefine ment[x].chain[i];
             endif;
           endfor;
-          undefine trk[x].chain[REQS-1];
-          trk[x].count := trk[x].count - 1;
+          undefine ment[x].chain[REQS-1];
+          ment[x].count := ment[x].count - 1;
         endif;
       endfor;
-      if !taken & offer & arrived < REQS & Credits() < TRKS then
+      if !taken & offer & arrived < REQS & Credits() < MENTS then
         req[arrived].op := op;
         req[arrived].line.addr := addr;
         req[arrived].line.dom := dom;
@@ -848,7 +920,8 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
         lv := true;
         l_req := arrived;
         l_replay := false;
-        undefine l_trk;
+        l_own := false;
+        undefine l_ment;
         arrived := arrived + 1;
       endif;
       if lv then
@@ -858,13 +931,13 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
     endif;
 
     -- memory
-    for x: Trk do
-      if trk[x].active & trk[x].phase = PHASE_READ & mem_event = x + 1 then
-        if trk[x].install then
+    for x: Ment do
+      if ment[x].active & ment[x].phase = PHASE_READ & mem_event = x + 1 then
+        if ment[x].install then
           assert !(exists i: 0..DQ-1 do
-                     i < dq_n & dq[i].kind = DC_VICTIM & dq[i].entry = trk[x].entry
+                     i < dq_n & dq[i].kind = DC_VICTIM & dq[i].entry = ment[x].entry
                    endexists) "fill after the victim read-out";
-          content[trk[x].entry] := req[trk[x].prim].line;
+          content[ment[x].entry] := req[ment[x].prim].line;
         endif;
         Answer(x);
       endif;
@@ -874,18 +947,39 @@ ruleset offer: boolean; op: Op; addr: Addr; dom: Dom; draw: Entry; mem_event: 0.
       undefine wbb_addr;
     endif;
 
-    -- tracker memory actions and retirement
-    for x: Trk do
-      if trk[x].active & trk[x].phase = PHASE_WAIT &
-         !(trk[x].install & req[trk[x].prim].op = OP_WRITE) &
-         mark_seq >= trk[x].seq & !(wbb_valid & wbb_addr = trk[x].addr) then
-        trk[x].phase := PHASE_READ;
+    -- a free write-back entry goes to the oldest waiting miss entry
+    if !wbb_valid & !wbb_res then
+      taken := false;
+      for q: ReqId do
+        for x: Ment do
+          if !taken & ment[x].active & ment[x].phase = PHASE_WBB & ment[x].prim = q then
+            cover "write-back entry handed to a waiting miss" true;
+            taken := true;
+            wbb_res := true;
+            wbb_owner := x;
+            ment[x].phase := PHASE_OWN;
+          endif;
+        endfor;
+      endfor;
+    endif;
+
+    -- memory actions and retirement. A read binds a tracker as its AR issues.
+    for x: Ment do
+      if ment[x].active & ment[x].phase = PHASE_WAIT &
+         !(ment[x].install & req[ment[x].prim].op = OP_WRITE) &
+         mark_seq >= ment[x].seq & !(wbb_valid & wbb_addr = ment[x].addr) then
+        if FreeTrackers() > 0 then
+          ment[x].bound := true;
+          ment[x].phase := PHASE_READ;
+        else
+          cover "read waits for a tracker" true;
+        endif;
       endif;
-      if trk[x].active & trk[x].phase = PHASE_ANSWERED & trk[x].count = 0 &
-         !trk[x].replaying & !trk[x].matched & !trk[x].matched_r &
+      if ment[x].active & ment[x].phase = PHASE_ANSWERED & ment[x].count = 0 &
+         !ment[x].replaying & !ment[x].matched & !ment[x].matched_r &
          !(pin_v & pin_t = x) then
-        undefine trk[x];
-        trk[x].active := false;
+        undefine ment[x];
+        ment[x].active := false;
       endif;
     endfor;
   end;
@@ -920,9 +1014,9 @@ invariant "two pending installs never share an entry or a location"
     (pend[i].entry != pend[j].entry & pend[i].loc != pend[j].loc)
   endforall endforall;
 
-invariant "one tracker per address"
-  forall x: Trk do forall y: Trk do
-    x = y | !trk[x].active | !trk[y].active | trk[x].addr != trk[y].addr
+invariant "one miss entry per address"
+  forall x: Ment do forall y: Ment do
+    x = y | !ment[x].active | !ment[y].active | ment[x].addr != ment[y].addr
   endforall endforall;
 
 invariant "one hit per compare"

@@ -1908,33 +1908,7 @@ function bit empty_batch(int round, ref_dom_t dom, ref_dom_t other, ref_addr_t x
   // Four trackers at the formal size: a fifth request would wait for a credit,
   // and admission could then reorder the two partitions' installs
   if (TRACKERS > 4) q.push_back(mk(REF_WRITE, fresh_addr(other), other, rand_line()));
-  return !batch_may_lock(q) && clean_inv_stable(q);
-endfunction
-
-// The way of a Clean-Invalidate hit is neither valid nor invalid until the
-// line is removed, so a later miss of the batch must choose alike either way
-function bit clean_inv_stable(ref_req q[$]);
-  ref_model copy;
-  int busy_skew[$];
-  int busy_set[$];
-  int busy_way[$];
-  int s;
-  int i;
-  int w;
-  copy = new model;
-  foreach (q[k]) begin
-    if (q[k].op == REF_CLEAN_INV && copy.lookup(q[k].dom, q[k].addr, s, i, w)) begin
-      busy_skew.push_back(s);
-      busy_set.push_back(i);
-      busy_way.push_back(w);
-    end else if (q[k].op != REF_CLEAN_INV && !copy.holds(q[k].dom, q[k].addr) &&
-                 (!choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set) ||
-                  !way_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set, busy_way))) begin
-      return 0;
-    end
-    void'(copy.predict(q[k]));
-  end
-  return 1;
+  return !batch_may_lock(q, 1);
 endfunction
 
 function bit in_sets(ref_req r, int s0, int s1);

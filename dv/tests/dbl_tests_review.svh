@@ -19,6 +19,10 @@ localparam logic [15:0] REG_PART_MAX = 16'h010C;
 // redraws four times and is served uncached
 localparam int LOCKED_AR_BOUND = 64;
 
+// Generator outputs one request can consume: three relocation attempts and
+// four draws
+localparam int DRAW_LOOKAHEAD = 7;
+
 // -----------------------------------------------------------------------------
 // Model queries
 // -----------------------------------------------------------------------------
@@ -82,49 +86,92 @@ function bit choice_stable(ref_model m, ref_dom_t dom, ref_addr_t a, int busy_sk
   return skew_choice(count[0], count[1]) == skew_choice(fewer[0], fewer[1]);
 endfunction
 
-// The tag goes to the lowest invalid way, so a busy way must not be the lowest
-// invalid way of its set in the serialized model
+// The tag goes to the lowest invalid way, and a busy way is neither valid nor
+// invalid (section 5.3). In the set the miss chooses, a busy way must not be
+// the lowest invalid way of the serialized model, or the slice takes the next
+// one while the old tag waits for its invalidation.
 function bit way_stable(ref_model m, ref_dom_t dom, ref_addr_t a, int busy_skew[$],
                         int busy_set[$], int busy_way[$]);
+  int choice;
+  choice = skew_choice(m.count_invalid(0, m.set_index(0, dom, a)),
+                       m.count_invalid(1, m.set_index(1, dom, a)));
   foreach (busy_skew[b])
-    if (m.set_index(busy_skew[b], dom, a) == busy_set[b] &&
+    if ((choice == busy_skew[b] || choice == 3) &&
+        m.set_index(busy_skew[b], dom, a) == busy_set[b] &&
         m.lowest_invalid(busy_skew[b], busy_set[b]) == busy_way[b])
       return 0;
   return 1;
 endfunction
 
 // An install in the batch may find its drawn entry held by an older install or
-// Clean-Invalidate of the same batch, or see a way freed by an older eviction.
-// The slice then redraws or chooses differently from the serialized model, so
-// such batches are avoided.
-function bit batch_may_lock(ref_req q[$]);
+// Clean-Invalidate of the same batch, or see a way that an older eviction has
+// not yet written invalid. The slice then redraws, or chooses another skew or
+// way, than the serialized model, so such batches are avoided. With
+// clean_inv_busy the way of a Clean-Invalidate hit counts as busy too, for
+// batches whose later misses can be decided before the line is removed.
+function bit batch_may_lock(ref_req q[$], bit clean_inv_busy = 0);
   ref_model copy;
   ref_pred p;
   int held[$];
   int busy_skew[$];
   int busy_set[$];
+  int busy_way[$];
   int s;
   int i;
   int w;
   int e;
+  int draw_entries[$];
+  bit draw_valid[$];
+  int draw_skew[$];
+  int draw_set[$];
+  int draw_way[$];
   copy = new model;
   foreach (q[k]) begin
-    if (q[k].op == REF_CLEAN_INV && copy.lookup(q[k].dom, q[k].addr, s, i, w))
+    if (q[k].op == REF_CLEAN_INV && copy.lookup(q[k].dom, q[k].addr, s, i, w)) begin
       held.push_back(copy.tag_fptr[s][i][w]);
+      if (clean_inv_busy) begin
+        busy_skew.push_back(s);
+        busy_set.push_back(i);
+        busy_way.push_back(w);
+      end
+    end
     if (q[k].op != REF_CLEAN_INV && !copy.holds(q[k].dom, q[k].addr) &&
-        !choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set))
+        (!choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set) ||
+         !way_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set, busy_way)))
       return 1;
-    e = copy.draw_entry(perm(copy.key_gen, 8'd0, 42'(copy.gen_count)),
-                        copy.part_regions[copy.domain_part[q[k].dom]]);
-    s = copy.ent_skew[e];
-    i = copy.ent_set[e];
+
+    // Places of the lines that the next draws would evict, since relocation
+    // attempts and redraws come before or after the install's own draw
+    draw_valid.delete();
+    draw_skew.delete();
+    draw_set.delete();
+    draw_way.delete();
+    draw_entries.delete();
+    for (int j = 0; j < DRAW_LOOKAHEAD && copy.part_regions[copy.domain_part[q[k].dom]] != 0; j++) begin
+      e = copy.draw_entry(perm(copy.key_gen, 8'd0, 42'(copy.gen_count + j)),
+                          copy.part_regions[copy.domain_part[q[k].dom]]);
+      draw_entries.push_back(e);
+      draw_valid.push_back(copy.ent_valid[e]);
+      draw_skew.push_back(copy.ent_skew[e]);
+      draw_set.push_back(copy.ent_set[e]);
+      draw_way.push_back(copy.ent_way[e]);
+    end
     p = copy.predict(q[k]);
     if (p.install) begin
       foreach (held[h]) if (held[h] == p.entry) return 1;
       held.push_back(p.entry);
-      if (p.evicted) begin
-        busy_skew.push_back(s);
-        busy_set.push_back(i);
+
+      // A conflict choice writes the new tag over the old one, so only a
+      // drawn victim leaves a busy way
+      if (p.evicted && !p.conflict_evict) begin
+        e = -1;
+        foreach (draw_entries[j]) if (e < 0 && draw_entries[j] == p.entry) e = j;
+        if (e < 0) return 1;
+        if (draw_valid[e]) begin
+          busy_skew.push_back(draw_skew[e]);
+          busy_set.push_back(draw_set[e]);
+          busy_way.push_back(draw_way[e]);
+        end
       end
     end
   end
