@@ -17,7 +17,7 @@ cycle watchdog and starts from a random register state.
 
 Units with the densest control logic also have their own testbenches in
 ``dv/unit/``: admission, registers, tag stage, install engine, trackers, data
-store, permutation and FIFO. Two protocol models (``doc/models.rst``) and the
+store, permutation and FIFO. Three protocol models (``doc/models.rst``) and the
 proofs of ``doc/formal.rst`` cover the ordering and pointer invariants.
 
 2. Top-Level Tests
@@ -95,8 +95,10 @@ index_stats                Set indices used by the tag stage against the      5.
 victim_stats               Victims of partitions of 1, 3 and 8 regions lie    5.4
                            in their regions and follow the generator,
                            chi-square over entries and regions
-index_model                Index function over 7 million addresses,           5.1
-                           chi-square at 2,048 and 128 sets
+index_model                Index function over 14 million addresses,          5.1
+                           chi-square at 2,048 and 128 sets, keys that
+                           differ by a period-two word give unrelated
+                           set indices
 relocation_serial          Serialized traffic on three sets per skew, with    5.2, 5.7
                            0 to 3 relocation attempts and both tie-break
                            modes, every placement, relocation, victim and
@@ -123,6 +125,12 @@ conflict_empty_partition   Miss of a partition without regions into full      5.
                            Clean-Invalidate of an installing partition,
                            every later placement of both partitions
                            predicted
+a1_tracker_minimum         A partition below its minimum issues its ARs       8.2
+                           while another partition holds every other
+                           tracker (model case A1)
+a2_walk_wbb_first          Walk of a dirty region ends within one write       8.4
+                           round trip per line while write misses keep the
+                           write-back buffer full (model case A2)
 mode_change_concurrent     Usable ways, tie-break and relocation changed      7.1
                            under concurrent traffic, data checked
 conflict_rate              Installs per conflict at 10 and 9 usable ways,     5.7
@@ -249,6 +257,21 @@ figure by at most 4 cycles. With partition 3 idle the three sources fill the
 response room, so that figure is no tighter than the one alone, while the run
 with relocation off holds the same room and differs only in relocation.
 
+``r1_victim_spacing``, ``dirty_victim_reread`` and ``t1_victim_rewrite`` send
+a batch whose first install evicts a dirty line and whose later requests
+install that line again. The batch is sent only when the reinstall chooses
+the same skew and way whether or not the victim's tag has been written
+invalid, by the rule of ``conflict_empty_partition``. A victim found at
+random at full size sits alone in its home set, usually in way 0, and a
+reinstall into that set is never stable, so a random search rarely ends
+there. The search therefore steers the victim instead. The next draw must
+land on a dirty line of the domain whose home set holds another line. Where
+only the draw after it lands on such a line, a full-line write taken from
+the output before is placed beside it in its home set, chosen with the model
+so that the counts or the tie-break put it there. Clean-Invalidates, which
+consume no generator output, then empty the victim's set in its other skew,
+so the reinstall goes there while the victim's way is still busy.
+
 ``conflict_region_removed`` takes the decision cycle of the conflict from the
 decision record of the testbench and the cycle of the write's access phase
 from the APB master. A conflict decided after the access phase must choose
@@ -267,8 +290,14 @@ partition's line X or an install elsewhere, is followed after 0 to 3 idle
 cycles by a hit or Clean-Invalidate H of the same partition, then after 0 to 3
 idle cycles by the miss X, whose two sets are full, and by a miss of M's
 partition right behind it. M's entry is held for the batch because M reads
-memory, and batches in which a draw could be locked or a skew choice depends on
-a way being freed are not sent. After each batch the install commands, memory
+memory, and batches in which a draw could be locked, or a skew choice or way
+depends on a tag being written invalid, are not sent. A tag whose entry was
+drawn as a victim, or whose line a Clean-Invalidate of the batch hit, is
+neither valid nor invalid until its invalidation is written (interface
+specification, section 5.3). A later miss of the batch that would take that
+way as its lowest invalid way in the serialized model takes the next invalid
+way in the slice when it is decided first, so its tag lands elsewhere and
+later conflict choices number their candidates differently. After each batch the install commands, memory
 traffic, counters and ``CNT_DOMAIN_CONFLICTS`` of the empty partition's
 domain are checked, and the tags of X's sets are read, followed by conflicts
 of both partitions in those sets. A failing round resets the slice and the
@@ -308,11 +337,20 @@ until every bin expects at least five samples.
 
 ``index_model`` runs ``dv/model/index_stats.py``, which evaluates the index
 function of the specification with NumPy after checking it against
-``dv/unit/perm/gen_vectors.py`` on 4,096 inputs. It takes three key pairs
-(keys 0 and 1, and two random pairs), domains 0x00, 0x5A and 0xFF, and three
-streams of 262,144 line addresses each: sequential from a random base, random,
-and one line in every 4 KB page. Each of the 27 cases is tested at 2,048 and
-at 128 sets, which gives 162 tests over 7,077,888 addresses.
+``dv/unit/perm/gen_vectors.py`` on 4,096 inputs. It takes six key pairs (keys
+0 and 1, two random pairs, and a random key beside each key that differs from
+it by 0x5555555555555555, 0xAAAAAAAAAAAAAAAA or 0xFFFFFFFFFFFFFFFF), domains
+0x00, 0x5A and 0xFF, and three streams of 262,144 line addresses each:
+sequential from a random base, random, and one line in every 4 KB page. Each
+of the 54 cases is tested at 2,048 and at 128 sets. For the three period-two
+pairs the number of addresses that take the same set under both keys is also
+tested against the 1/``SETS`` of two unrelated functions, with one degree of
+freedom. A schedule that adds ``KH`` in every round maps such keys to one
+function, so every address would take the same set. This gives 378 tests over
+14,155,776 addresses. ``gen_vectors.py`` itself checks that the key schedule
+has rank 64 over GF(2), and its vector file holds a random key beside its
+three period-two neighbours at the same tweak and input, which
+``perm_vectors`` and the permutation unit test compare with the RTL.
 
 ``index_stats`` sends 4,096 reads of new lines, under two key sets from two
 domains, half of them sequential and half random. Every pass through the index
@@ -329,9 +367,10 @@ The table below gives the tests, their samples and their critical values.
 ============  ======  ======================================  =========  =====  =======  ============
 Test          Build   Statistic                               Samples    df     Level    Critical
 ============  ======  ======================================  =========  =====  =======  ============
-index_model   Python  Each skew, 2,048 sets                   262,144    2,047  6.17e-5  2,301.86
-index_model   Python  Each skew, 128 sets                     262,144    127    6.17e-5  197.53
-index_model   Python  Skew pair, 16 x 16 groups               262,144    225    6.17e-5  315.74
+index_model   Python  Each skew, 2,048 sets                   262,144    2,047  2.65e-5  2,315.94
+index_model   Python  Each skew, 128 sets                     262,144    127    2.65e-5  201.88
+index_model   Python  Skew pair, 16 x 16 groups               262,144    225    2.65e-5  321.16
+index_model   Python  Equal set under period-two key pairs    262,144    1      2.65e-5  17.66
 index_stats   full    Each skew, 512 bins of 4 sets           4,096      511    3.33e-3  601.97
 index_stats   128 KB  Each skew, 128 sets                     4,096      127    3.33e-3  174.48
 index_stats   formal  Each skew, 4 sets                       4,096      3      3.33e-3  13.71

@@ -798,7 +798,7 @@ endruleset;
 
 ruleset t: Ment do
   rule "clean-invalidate hit answers"
-    ment[t].active & ment[t].kind = KIND_INV_HIT & ment[t].phase = PHASE_WAIT &
+    ment[t].active & ment[t].phase = PHASE_WAIT & ment[t].kind = KIND_INV_HIT &
     mark_seq >= ment[t].seq & !ment[t].owns_wb
   ==>
   begin

@@ -822,6 +822,7 @@ package dbl_tb_pkg;
     `include "dbl_tests_refresh.svh"
     `include "dbl_tests_mixed.svh"
     `include "dbl_tests_cover.svh"
+    `include "dbl_tests_model.svh"
 
     task run_test(string name);
       case (name)
@@ -857,6 +858,7 @@ package dbl_tb_pkg;
           if (!found) run_refresh_test(name, found);
           if (!found) run_mixed_test(name, found);
           if (!found) run_cover_test(name, found);
+          if (!found) run_model_test(name, found);
           if (!found) begin
             fail($sformatf("unknown test %s", name));
             finish_test();

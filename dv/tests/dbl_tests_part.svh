@@ -1561,6 +1561,7 @@ endfunction
 // Shapes the two sets of Y until its conflict choice takes an entry of one
 // region of the partition while another region still offers a candidate. The
 // outcomes with the old and the new bitmap are kept in two model copies.
+// Region -1 is returned when the sets of Y never reach that state.
 task shape_choice(ref_req y, output int region, output ref_model old_model,
                   output ref_model new_model, output ref_pred po, output ref_pred pn);
   ref_addr_t addrs[$];
@@ -1605,8 +1606,7 @@ task shape_choice(ref_req y, output int region, output ref_model old_model,
       filler_write(y.dom, '{s0}, '{s1});
     end
   end
-  fail("stimulus: the conflict never took an entry of a region that could be removed");
-  finish_test();
+  region = -1;
 endtask
 
 task choice_restart();
@@ -1664,13 +1664,22 @@ task test_conflict_region_removed();
   for (int round = 0; round < rounds; round++) begin
     offset = CHOICE_OFFSETS[round%$size(CHOICE_OFFSETS)];
     op = round % 4;
-    case (op)
-      0: y = mk(REF_READ, fresh_addr(CHOICE_DOM), CHOICE_DOM);
-      1: y = mk(REF_WRITE, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line(), rand_partial_be());
-      2: y = mk(REF_WRITE, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line());
-      default: y = mk(REF_STASH, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line(), rand_be());
-    endcase
-    shape_choice(y, region, old_model, new_model, po, pn);
+    // Sets that cannot offer such a choice at the formal size are left for
+    // another line of the same opcode
+    region = -1;
+    for (int attempt = 0; attempt < 8 && region < 0; attempt++) begin
+      case (op)
+        0: y = mk(REF_READ, fresh_addr(CHOICE_DOM), CHOICE_DOM);
+        1: y = mk(REF_WRITE, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line(), rand_partial_be());
+        2: y = mk(REF_WRITE, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line());
+        default: y = mk(REF_STASH, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line(), rand_be());
+      endcase
+      shape_choice(y, region, old_model, new_model, po, pn);
+    end
+    if (region < 0) begin
+      fail("stimulus: the conflict never took an entry of a region that could be removed");
+      finish_test();
+    end
     owned = model.part_regions[CHOICE_PART];
     y.exp_status = po.status;
     y.exp_check = po.check_data ? CHECK_EXACT : CHECK_NONE;

@@ -343,6 +343,100 @@ task find_victim(ref_dom_t victim_dom, ref_dom_t install_dom, bit dirty,
   finish_test();
 endtask
 
+// Tags of the set other than the given line, in the model
+function int set_lines(int skew, int set, ref_addr_t a, ref_dom_t dom);
+  int n;
+  n = 0;
+  for (int w = 0; w < model.usable_ways; w++)
+    if (model.tag_valid[skew][set][w] &&
+        !(model.tag_addr[skew][set][w] == a && model.tag_dom[skew][set][w] == dom))
+      n++;
+  return n;
+endfunction
+
+// Clean-Invalidates, which consume no generator output, empty the victim's
+// set in its other skew, so a reinstall of the victim after its eviction goes
+// there while its home set keeps another line. The busy way of the victim then
+// decides neither the skew nor the way.
+task steer_reinstall(ref_dom_t dom, ref_addr_t victim);
+  int s;
+  int i;
+  int j;
+  ref_addr_t lines[$];
+  ref_dom_t doms[$];
+  if (!model.lookup(dom, victim, s, i, j)) return;
+  j = model.set_index(1 - s, dom, victim);
+  for (int w = 0; w < model.usable_ways; w++) begin
+    if (!model.tag_valid[1-s][j][w]) continue;
+    lines.push_back(model.tag_addr[1-s][j][w]);
+    doms.push_back(model.tag_dom[1-s][j][w]);
+  end
+  foreach (lines[k]) check_serial(mk(REF_CLEAN_INV, lines[k], doms[k]));
+endtask
+
+// Full-line write of a line of the domain that lands beside the line of entry
+// e in its home set, from the next generator output
+function bit partner_addr(ref_dom_t dom, int e, output ref_addr_t a);
+  ref_model copy;
+  ref_pred p;
+  int s;
+  int i;
+  int j;
+  int e0;
+  s = model.ent_skew[e];
+  i = model.ent_set[e];
+  e0 = next_draw_entry(dom);
+  if (e0 == e) return 0;
+  for (int n = 0; n < 24; n++) begin
+    // A set of the other skew that holds as many lines, so the tie-break or
+    // the counts take the partner to the home set
+    if (n < 16 && model.ent_valid[e0] && model.ent_skew[e0] == 1 - s) j = model.ent_set[e0];
+    else j = model.ent_set[$urandom_range(ENTRIES - 1)];
+    a = (s == 0) ? pair_addr(dom, i, j) : pair_addr(dom, j, i);
+    copy = new model;
+    p = copy.predict(mk(REF_WRITE, a, dom, '0));
+    if (p.install && !p.conflict && p.skew == s && p.set == i && copy.ent_valid[e] &&
+        copy.ent_skew[e] == s && copy.ent_set[e] == i)
+      return 1;
+  end
+  return 0;
+endfunction
+
+// Victim for a batch that evicts it and then reinstalls it. The next draw of
+// the domain lands on a dirty line of it whose home set holds another line,
+// either found so or made so by a partner write from the output before.
+// Random victims at full size sit alone at way 0 of their home set, where a
+// reinstall in that set is never stable, so the search steers instead.
+task find_steered_victim(ref_dom_t dom, output ref_addr_t victim, output ref_addr_t installer);
+  int e;
+  int e1;
+  ref_addr_t partner;
+  for (int n = 0; n < 800; n++) begin
+    e = next_draw_entry(dom);
+    if (model.ent_valid[e] && model.ent_dirty[e] && entry_dom(e) == dom &&
+        set_lines(model.ent_skew[e], model.ent_set[e], entry_addr(e), dom) > 0) begin
+      victim = entry_addr(e);
+      steer_reinstall(dom, victim);
+      installer = fresh_addr(dom);
+      return;
+    end
+    e1 = model.draw_entry(perm(model.key_gen, 8'd0, 42'(model.gen_count + 1)),
+                          model.part_regions[model.domain_part[dom]]);
+    if (model.ent_valid[e1] && model.ent_dirty[e1] && entry_dom(e1) == dom &&
+        partner_addr(dom, e1, partner)) begin
+      check_write(partner, dom, rand_line());
+      if (next_draw_entry(dom) != e1 || !model.ent_valid[e1]) continue;
+      victim = entry_addr(e1);
+      steer_reinstall(dom, victim);
+      installer = fresh_addr(dom);
+      return;
+    end
+    fill_one(dom);
+  end
+  fail("no victim whose home set holds another line");
+  finish_test();
+endtask
+
 // -----------------------------------------------------------------------------
 // R1: victim drawn while a read and a partial write of it follow
 // -----------------------------------------------------------------------------
@@ -361,7 +455,7 @@ task test_r1_victim_spacing();
     for (int spacing = 0; spacing <= 4; spacing++) begin
       ok = 0;
       for (int tries = 0; tries < 200 && !ok; tries++) begin
-        find_victim(dom, dom, 1, victim, installer);
+        find_steered_victim(dom, victim, installer);
         e = next_draw_entry(dom);
         q.delete();
         q.push_back(mk(REF_WRITE, installer, dom, rand_line()));
@@ -1101,7 +1195,7 @@ task test_dirty_victim_reread();
       ok = 0;
       set_memory(40);
       for (int tries = 0; tries < 200 && !ok; tries++) begin
-        find_victim(dom, dom, 1, victim, installer);
+        find_steered_victim(dom, victim, installer);
         e = next_draw_entry(dom);
         if (round == 0)
           q = '{mk(REF_WRITE, installer, dom, rand_line()), mk(REF_READ, victim, dom)};

@@ -251,7 +251,7 @@ task test_t1_victim_rewrite();
       set_memory(40);
       ok = 0;
       for (int tries = 0; tries < 200 && !ok; tries++) begin
-        find_victim(dom, dom, 1, victim, installer);
+        find_steered_victim(dom, victim, installer);
         e = next_draw_entry(dom);
         newest = rand_line();
         q = '{mk(REF_WRITE, installer, dom, rand_line()), mk(REF_WRITE, victim, dom, newest),
