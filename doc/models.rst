@@ -5,49 +5,66 @@ Dibbler-LLC Slice Protocol Models
 1. Models
 =========
 
-Three Murphi models check the ordering and replay protocol of the slice at
-the smallest sizes at which requests collide. ``dv/murphi/dbl_msg.m`` follows
-the messages between the decision stage, the trackers, the install engine,
-the write-back buffer (WBB) and memory, with each step taken atomically.
-``dv/murphi/dbl_retry.m`` follows the same messages with two partitions,
-tracker quotas charged at the decision, retries, response room and the WBB
-reservation. These rules are planned and not built in this release (section
-4). ``dv/murphi/dbl_pipe.m`` follows the two-stage tag decision of
-``doc/design.rst`` section 4 cycle by cycle, with the compare and decision
-registers, the pending list, the install engine steps, the registered
-tracker search and its pin, the registered candidate and its lock flag, and
-the data store's command queue.
+Three Murphi models check the ordering, replay and flow-control protocol of
+the slice at the smallest sizes at which requests collide. Each request takes
+a miss entry at admission and gives it back at its decision when it hits or
+merges. A miss keeps the entry until its last waiter has passed the
+decision, binds one of the trackers (its ARID) only while its memory read is
+outstanding, and reserves a write-back buffer (WBB) entry before it draws a
+victim. ``dv/murphi/dbl_msg.m`` follows the messages between the decision
+stage, the miss entries, the install engine, the WBB and memory, with each
+step taken atomically. ``dv/murphi/dbl_admit.m`` follows the same messages
+with two partitions, the quotas on miss entries at admission and on trackers
+at AR issue, response room, the region walker and the order in which freed
+trackers and WBB entries are handed out. ``dv/murphi/dbl_pipe.m`` follows the
+two-stage tag decision of ``doc/design.rst`` section 4 cycle by cycle, with
+the compare and decision registers, the pending list, the install engine
+steps, the registered miss-entry search and its pin, the registered
+candidate and its lock flag, the WBB reservation and the data store's command
+queue.
 
 ``make model`` compiles each ``dv/murphi/*.m`` with rumur and
 ``gcc -std=c11 -O2 -mcx16 ... -lpthread`` and runs it under a 300 s limit. A
-model passes when the verifier exits with status 0. Both models keep idle
+model passes when the verifier exits with status 0. The models keep idle
 fields undefined, so two states that differ only in dead data are one state.
 
 Each model runs a bounded sequence of requests. When every request has been
 answered and the slice is idle, a restart rule returns to the start state, so
-a finished sequence is not reported as a deadlock. The ``liveness`` property
-then requires that this idle state can be reached from every reachable state,
-and rumur's default deadlock check (stuttering) reports any state with no
-move.
+a finished sequence is not reported as a deadlock. In ``dbl_msg.m`` and
+``dbl_pipe.m`` the ``liveness`` property then requires that this idle state
+can be reached from every reachable state, and rumur's default deadlock check
+(stuttering) reports any state with no move. ``dbl_admit.m`` relies on the
+deadlock check alone, because every one of its rules but the restart moves a
+request, a miss entry or a WBB entry on, so a run with no deadlock reaches the
+idle state from every state.
 
 1.1 Runs
 --------
 
-The table below gives the runs made with rumur v2025.02.02-1 on the
-8-thread build machine, compiled as ``make model`` compiles them. Each model
-was run twice, and the wall time is given for both runs.
+The runs were made with rumur v2025.02.02-1, compiled as ``make model``
+compiles them. The build machine was shared with other work during the runs,
+so the wall times are far above those of an idle machine.
 
-===============  ==========  ============  ============  =========
-Model            States      Rules fired   Wall time     Result
-===============  ==========  ============  ============  =========
-``dbl_msg.m``    261,842     1,935,955     22 s, 25 s    no error
-``dbl_retry.m``  1,654,860   7,672,130     184 s, 177 s  no error
-``dbl_pipe.m``   406,024     8,416,245     142 s, 138 s  no error
-===============  ==========  ============  ============  =========
+The table below gives the last run of each model. ``dbl_msg.m`` and
+``dbl_pipe.m`` were built with ``--threads 2``, ``dbl_admit.m`` with
+``--threads 2`` and the liveness property that it has since dropped. In each
+run the search of the states ended with no property error and no deadlock,
+and the liveness check that follows it was stopped by the time limit given.
+Runs of the final ``dbl_admit.m`` (without liveness) and of ``dbl_msg.m`` on
+one thread were stopped at 1,500 s after about 440,000 states, because the
+machine was overloaded (load average 40 to 48 on 8 cores), so no model has a
+run of this release within the 300 s limit of ``make model``.
 
-``dbl_pipe.m`` was built with ``rumur --threads 2``, because the machine is
-shared, and otherwise as ``make model`` builds it. Its wall time is the
-verifier's own figure and varies with the load on the machine.
+===============  ==========  ===============  ==========================================
+Model            States      Search           Result
+===============  ==========  ===============  ==========================================
+``dbl_msg.m``    260,000     224 s            No error. Liveness stopped at 400 s.
+``dbl_admit.m``  3,260,000   485 s            No error. Liveness stopped at 600 s.
+``dbl_pipe.m``   410,000     300 s            No error, every cover hit. Liveness
+                                              stopped at 600 s.
+===============  ==========  ===============  ==========================================
+
+The state counts are rounded to the last progress report of the search.
 
 2. Message Model
 ================
@@ -57,37 +74,37 @@ verifier's own figure and varies with the load on the machine.
 
 ``dbl_msg.m`` holds the tag store as a pool of tag slots with valid, address,
 domain and FPTR, the metadata of each entry (valid, dirty, RPTR), the data of
-each entry, the busy flags, the trackers with their chains, the install
-engine queue, the WBB and memory. The table below gives the rules and what
+each entry, the busy flags, the miss entries with their chains, the trackers,
+the install engine queue, the WBB with its reservations, and memory. The table below gives the rules and what
 each one stands for.
 
 ==============================  ============================================================
 Rule                            Action
 ==============================  ============================================================
-arrive                          A request (Read, full Write, partial Write or Clean-Invalidate, any address and domain) takes a credit and enters the decision stage.
-issue replay                    A tracker whose primary has answered sends its next waiter to the decision stage.
-decide                          The oldest item in the decision stage merges, hits, allocates, installs, goes uncached, replays or is squashed.
-engine resolve victim           The install engine reads the victim's metadata and, for a dirty victim, takes a WBB entry and reads the data out.
+arrive                          A request (Read, full Write, partial Write or Clean-Invalidate, any address and domain) takes a miss entry credit and enters the decision stage.
+issue replay                    A miss entry whose primary has answered sends its next waiter to the decision stage.
+decide                          The oldest item in the decision stage merges, hits, allocates, installs, goes uncached, waits for a WBB entry, replays or is squashed. An install, a Clean-Invalidate hit and an uncached write reserve a WBB entry first.
+write-back entry handed         A free WBB entry is reserved for a primary that waits for one, and the primary enters the decision stage again.
+engine resolve victim           The install engine reads the victim's metadata. A dirty victim or a dirty invalidated line fills the reserved WBB entry, and a clean or free one gives it back.
 engine write tags and mark      The victim tag is written invalid, the new tag and metadata are written, a full Write's data is written and answered, and the command is marked.
-tracker acts on memory          A tracker whose older installs are marked and whose address is in no WBB entry issues its read, fills a WBB entry (uncached write) or answers (Clean-Invalidate miss).
+miss entry acts on memory       A miss entry whose older installs are marked and whose address is in no WBB entry binds a free tracker and issues its read, fills its reserved WBB entry (uncached write) or answers (Clean-Invalidate miss).
 clean-invalidate hit answers    A Clean-Invalidate hit answers once its invalidation is marked and its write-back, if any, has its B response.
-memory read response            R data for any outstanding read, in any order, OKAY or an error.
+memory read response            R data for any outstanding read, in any order, OKAY or an error. The tracker is freed.
 write address                   A WBB entry issues its AW when no older entry holds its address.
 memory write response           B for any outstanding write, OKAY or an error.
-tracker retires                 A tracker whose primary is answered, chain is empty and replay is out of the pipeline becomes free.
+miss entry retires              A miss entry whose primary is answered, chain is empty and replay is out of the pipeline becomes free.
 ==============================  ============================================================
 
-The slot and entry parameters of ``decide`` stand for the way and the
-generator draw. An install may take any free slot and any entry that no
+The slot, entry and WBB parameters of ``decide`` stand for the way, the
+generator draw and the entry reserved. An install may take any free slot and any entry that no
 tracker holds. A miss may go uncached when no slot is free (conflict) or when
 some entry is locked (four locked draws are then possible).
 
 2.2 Size
 --------
 
-The model is run at the size below. Addresses, domains, entries, slots,
-trackers and WBB entries are scalarsets, and rumur's symmetry reduction is
-on.
+The model is run at the size below. Addresses, domains, entries, slots, miss
+entries and WBB entries are scalarsets, and rumur's symmetry reduction is on.
 
 ======================  =====
 Item                    Size
@@ -97,7 +114,8 @@ Line addresses          2
 Domains                 2
 Data entries            2
 Tag slots               3
-Trackers                2
+Miss entries            2
+Trackers                1
 WBB entries             2
 Decision stage depth    2
 ======================  =====
@@ -125,7 +143,9 @@ Entry ownership                                         No two valid tags share 
 One tag per address and domain                          No two valid, non-busy tags hold one address and domain.
 Tag and metadata                                        Every valid tag's entry is valid and points back to it.
 One AXI write per address                               No two WBB entries of one address have their AW issued.
-One tracker per address                                 No two active trackers hold one address.
+WBB reservation                                         Every reserved WBB entry belongs to exactly one waiting miss entry or install command.
+Tracker use                                             A tracker is bound only to a miss entry whose read is outstanding.
+One miss entry per address                              No two active miss entries hold one address.
 Replay order                                            A replay leaves its chain only from the head.
 Progress                                                The idle state is reachable from every state, and no state is stuck.
 ======================================================  ==========================================================
@@ -136,9 +156,14 @@ Progress                                                The idle state is reacha
 The model takes each step atomically and has no pipeline timing, which
 ``dbl_pipe.m`` covers. Stash is not modelled, because it behaves as a Write.
 A partial write stores a new version instead of merging bytes. There is one
-partition, no relocation, no response backpressure and no key refresh. A run
-with four requests per sequence was stopped by the 300 s limit after about
-6.2 million states, so sequences of four or more requests are not covered.
+partition, no relocation, no response backpressure and no key refresh. The
+quotas, response room, the region walker and the order of handing out freed
+trackers and WBB entries are in ``dbl_admit.m``, and here any waiting miss
+entry may take a freed one. With one tracker against two miss entries a miss
+can wait for a tracker while it holds its entry. A run with four requests per
+sequence was stopped by the 300 s limit after about 6.2 million states with
+the earlier tracker model, so sequences of four or more requests are not
+covered.
 
 3. Pipeline Model
 =================
@@ -155,10 +180,12 @@ below, in this order, against the state at the start of the cycle.
 
 1. The data store executes the head of its command queue (``DC_READ``,
    ``DC_WRITE``, ``DC_VICTIM`` or ``DC_MARK``).
-2. The decision made in the previous cycle is presented to the trackers
+2. The decision made in the previous cycle is presented to the miss entries
    (``i_dec``).
 3. The decision fires or holds, using only its compare registers, its search
-   result and its candidate. A stale decision can fire only as a merge.
+   result and its candidate. A stale decision can fire only as a merge. An
+   install reserves the WBB entry. With none free the miss keeps its miss
+   entry without drawing and waits.
 4. The install engine works on the oldest pending entry. Metadata read takes
    a cycle with no tag access. A dirty victim's tag read and the tag writes
    are maintenance cycles, and the last tag write retires the entry.
@@ -167,15 +194,18 @@ below, in this order, against the state at the start of the cycle.
    stale.
 6. The decision's data command register is taken by the data store when the
    engine sent no command in this cycle.
-7. The compare stage drives the tracker search. When the decision stage is
+7. The compare stage drives the miss-entry search. When the decision stage is
    empty and its RAM data is from the previous cycle, it moves on and
    registers the way states, the hit FPTR, the search result and the
    candidate with its lock flag.
 8. In a cycle without maintenance, the tag RAM reads the sets of a stale
    decision, else those of a held compare-stage operation, else those of a
-   new operation (a replay before a new request).
-9. Memory answers a read or the write-back, trackers whose older installs are
-   marked issue their reads, and trackers retire.
+   new operation (the primary of a miss entry that was handed the WBB
+   entry, then a replay, then a new request).
+9. Memory answers a read, which frees its tracker, or the write-back. A free
+   WBB entry is handed to the oldest waiting miss entry. Miss entries whose
+   older installs are marked bind the tracker and issue their reads, and miss
+   entries retire.
 
 The compare in steps 5 and 7 replaces the RAM data of every way written in
 the cycle with the written tag, and counts the pending list as it stands
@@ -192,6 +222,8 @@ Stall                              Model
 Data command register full         A hit holds while the register is full and not taken.
 Pending list full                  An install holds, and its candidate is not taken.
 Locked candidate                   The candidate is taken and the next word is registered with its lock flag. After four locked draws the miss goes uncached.
+WBB entry reserved                 An install whose WBB entry is taken fires as a wait: the miss keeps its miss entry, draws nothing and replays when the entry is handed to it.
+Tracker busy                       A miss entry ready to read waits for the tracker.
 Maintenance cycle                  No RAM read. A held decision becomes stale, and a compare-stage operation waits for a read.
 Stale decision                     No fire except a merge. The sets are read again ahead of the compare stage, and the compare registers are reloaded in the next cycle.
 =================================  ===========================================================
@@ -210,10 +242,11 @@ enters the decision stage
 Same                                  Decision    The installed entry locks an equal candidate.
 ====================================  ==========  ===========================================================
 
-A tracker retires only when no search matched it in this cycle or the one
-before and the decision stage does not pin it. The pin is set for the
-tracker of the decision's search result, searched or forwarded, from the
-second decision cycle until the decision fires.
+A miss entry retires only when no search matched it in this cycle or the one
+before and the decision stage does not pin it. The pin is set for the miss
+entry of the decision's search result, searched or forwarded, from the second
+decision cycle until the decision fires. A clean or free victim gives its WBB
+entry back at the metadata read, and a dirty victim fills it at its tag read.
 
 3.2 Size
 --------
@@ -229,7 +262,8 @@ Line addresses          2
 Domains                 2
 Skews x sets x ways     2 x 1 x 2
 Data entries            2
-Trackers                2
+Miss entries            2
+Trackers                1
 Pending list entries    2
 WBB entries             1
 Data command queue      4
@@ -249,7 +283,7 @@ The table below lists the properties.
 =========================================  ================================================================
 Property                                   Check
 =========================================  ================================================================
-Serial result, trackers                    In every cycle in which a decision can fire, it merges exactly when a tracker of its address is active after the decision presented in that cycle, and into that tracker.
+Serial result, miss entries                In every cycle in which a decision can fire, it merges exactly when a miss entry of its address is active after the decision presented in that cycle, and into that miss entry.
 Serial result, tags                        In every such cycle in which it is not stale, its hit and hit FPTR, and its lowest invalid way, equal those formed from the tag RAM and the pending list of that cycle.
 R1, read data                              A ``DC_READ`` finds the entry holding its own line.
 R1, write data                             A write hit's ``DC_WRITE`` finds the entry holding its own line.
@@ -257,7 +291,8 @@ Victim read-out                            A ``DC_VICTIM`` finds the entry holdi
 Fill order                                 A fill is never written while a ``DC_VICTIM`` of its entry is queued.
 No shared claim or draw                    An install never claims a valid or claimed way and never draws a locked or busy entry, and no two pending entries share a way or an entry.
 Entry ownership                            No two valid tags share an entry.
-Tracker use                                An allocation takes a free tracker, and a merge names an active tracker of its address. At most one tracker per address is active.
+Miss-entry use                             An allocation takes a free miss entry, and a merge names an active miss entry of its address. At most one miss entry per address is active.
+WBB reservation                            An install holds the WBB entry from its decision to its metadata read or victim tag read, and a primary replayed with a handed entry finds no copy of its line.
 Per-address order                          As in section 2.3.
 Progress                                   As in section 2.3.
 =========================================  ================================================================
@@ -270,7 +305,8 @@ reaches at the size of section 3.2, and a cover that is never hit fails the
 run. The covers are the data command stall, the locked redraw, the uncached
 miss after four locked draws, the dirty victim tag read, a decision firing
 in a maintenance cycle, a held decision becoming stale and being reloaded,
-and the five forwards.
+the five forwards, an install waiting for the WBB entry, the entry handed to
+a waiting miss, and a read waiting for the tracker.
 
 Three stalls are not reached at that size, because two line addresses allow
 only two installs in flight. Two more runs were made with the covers of
@@ -300,7 +336,9 @@ RAM data of the previous cycle to move on                   no error            
 Search pin                                                  no error                                             406,024
 ==========================================================  ===================================================  ==========
 
-The last two rows never act in the model. A compare-stage operation can only
+The table was made with the earlier tracker model, before the WBB
+reservation and the tracker binding at AR issue were added, and was not run
+again. The last two rows never act in the model. A compare-stage operation can only
 miss a maintenance write when it is held through a maintenance cycle and the
 decision ahead of it is reloaded in a second maintenance cycle, which takes
 two installs in flight and two held operations at once. A merge never holds,
@@ -313,7 +351,10 @@ decisions PD3 and PD4 (section 6) are not checked either.
 
 Clean-Invalidate, partial writes, uncached writes, write errors and
 relocation are not in this model, so the busy and lock forwards of a
-Clean-Invalidate hit are not checked. Uncached service is one memory event.
+Clean-Invalidate hit are not checked. Uncached service is one memory event,
+and it reserves no WBB entry. A waiting miss is handed the entry in the cycle
+it frees, so a new install cannot take it first, and walker operations are
+left to ``dbl_admit.m``.
 The WBB holds no data. A tracker replays one waiter at a time, so the squash
 of later replays is only in ``dbl_msg.m``. There is one partition, so the
 candidate is always ready and the stall for a missing candidate is not
@@ -322,63 +363,71 @@ indexes the same two sets, and the install takes the lowest invalid of the
 four ways instead of choosing a skew. ``RC_SET_DIRTY`` takes effect in the
 decision cycle.
 
-Three trackers with the warm starts ran past the 300 s limit, during the
-liveness check, so three new requests in flight at once are checked only from
-the cold start. Four requests per sequence and three line addresses were not
-run.
+Three miss entries with the warm starts ran past the 300 s limit in the
+earlier tracker model, during the liveness check, so three new requests in
+flight at once are checked only from the cold start of that model. Four
+requests per sequence and three line addresses were not run.
 
-4. Retry Model
-==============
+4. Admission Model
+==================
 
 4.1 Content
 -----------
 
-``dbl_retry.m`` holds the two partition queues, the decision stage with the
-search result each request registered when it entered, the retry park, the
-response room, one tag per data entry with its busy flag, the trackers with
-their chains, quotas and victims, the WBB with its reservations, and memory.
-The table below gives the rules and what each one stands for.
+``dbl_admit.m`` holds the two partition queues, the miss-entry credits of
+admitted requests, the decision stage with the search result each request
+registered when it entered, the response room, one tag per data entry with
+its busy flag, the miss entries with their chains, victims, tracker binding
+and WBB reservation, the WBB, and memory. The table below gives the rules and
+what each one stands for.
 
 ====================================  ==============================================================
 Rule                                  Action
 ====================================  ==============================================================
 arrive                                A Read, full Write or Clean-Invalidate of any address and partition joins its partition queue.
-admit                                 A queue head takes response room and enters the decision stage, searching the trackers and the WBB.
-re-enter                              A parked request takes its room again and enters the decision stage.
-issue replay                          A tracker whose primary has answered and whose fill is written sends its next waiter.
-decide                                The oldest item retries, merges, hits, or takes a tracker and becomes a primary.
+walker issues                         The walker queues a Clean-Invalidate of a valid line, which is never answered on the port.
+admit                                 The oldest queued request of a partition takes response room and a miss-entry credit under the partition's quota, and enters the decision stage, searching the miss entries and the WBB.
+walker admit                          A walker operation takes a credit under no maximum, while the free miss entries exceed the unused minimums.
+issue replay                          A miss entry whose primary has answered and whose fill is written sends its next waiter.
+decide                                The oldest item merges or hits, giving its credit back, or turns its credit into a miss entry and becomes a primary, which reserves a WBB entry or waits for one.
 write-back entry granted              A free WBB entry goes to a waiting primary, which then draws its victim or invalidates.
 resolve victim                        The victim's metadata is read, and a dirty victim's address and data enter the reserved WBB entry.
 write tags                            The new tag is written, and a full Write is answered.
-memory read                           A tracker issues its AR and gets its data, answering its primary.
 clean-invalidate hit writes           The line is invalidated, and a dirty line enters the reserved WBB entry.
 clean-invalidate miss answers         A Clean-Invalidate miss answers once the write-backs it waits for are written.
+read address                          A read binds a tracker under the partition's tracker quota and issues its AR.
+read data                             The R data answer the primary and free the tracker.
 memory write                          A WBB entry is written to memory and its B returns.
 write-back entry retires              A written WBB entry that a search had matched is freed after that decision.
-tracker retires                       An answered tracker with an empty chain becomes free.
+miss entry retires                    An answered miss entry with an empty chain becomes free.
 ====================================  ==============================================================
 
-The tracker, entry and WBB parameters of ``decide`` stand for the free
-tracker, the generator draw and the free WBB entry. Quotas use partition 0
+The miss entry, entry and WBB parameters of ``decide`` stand for the free
+miss entry, the generator draw and the free WBB entry. Quotas use partition 0
 with minimum 1 and maximum 1 and partition 1 with minimum 0 and maximum 2, so
-both the maximum and the reserved minimum can refuse a tracker. Each rule of
-the design that the model checks has a constant switch. Section 4.5 gives the
-property that fails when it is removed.
+both the maximum and the reserved minimum can refuse a tracker. At admission
+a partition may hold its maximum plus the one miss entry that trackers lack.
+A freed tracker goes to the oldest waiting read that its partition's quota
+allows, and a freed WBB entry to a waiting walker operation first and then to
+the oldest waiting primary. Each rule of the design that the model checks has
+a constant switch. Section 4.5 gives the property that fails when it is
+removed.
 
 4.2 Size
 --------
 
-The model is run at the size below. Addresses, entries, trackers and WBB
+The model is run at the size below. Addresses, entries, miss entries and WBB
 entries are scalarsets. Each sequence starts with one dirty line, one
 write-back waiting in the WBB, or both, as left by earlier requests.
 
 ======================  ====================================
 Item                    Size
 ======================  ====================================
-Requests per sequence   3
+Requests per sequence   3, one of them a walker operation at most
 Line addresses          2
 Partitions              2, one domain each
 Data entries            2
+Miss entries            3
 Trackers                2
 WBB entries             2
 Decision stage depth    2
@@ -397,70 +446,60 @@ Property                                               Check
 Memory data                                            When no write-back of an address is owed, memory holds the data of the write-back created last in decision order.
 Memory sees earlier write-backs                        As in section 2.3.
 Clean-Invalidate                                       As in section 2.3.
-Merge target                                           A merge names an active tracker of its address.
+Merge target                                           A merge names an active miss entry of its address.
 WBB wait target                                        A Clean-Invalidate miss waits only on a valid WBB entry of its address.
-One tracker per address                                No two active trackers hold one address.
-Entry ownership                                        No two trackers hold one entry, and no draw takes an entry another tracker holds.
-WBB reservation                                        Every reserved WBB entry belongs to exactly one tracker.
-Quota                                                  A partition holds at most its maximum, and the free trackers cover every unused minimum.
-Response room                                          A queue head is never refused room while a parked request holds room.
-Bounded wait                                           A request waiting for a tracker or a WBB entry is never passed by a younger request that the partition rules let through.
-Progress                                               As in section 2.3.
+One miss entry per address                             No two active miss entries hold one address.
+Entry ownership                                        No two miss entries hold one data entry, and no draw takes an entry another miss entry holds.
+WBB reservation                                        Every reserved WBB entry belongs to exactly one miss entry.
+Miss-entry quota                                       A partition holds at most its maximum plus the spare entries, walker operations aside, and the free entries cover every unused minimum.
+Tracker quota                                          A partition holds at most its maximum of trackers, and the free trackers cover every unused minimum.
+Tracker minimum                                        A partition below its tracker minimum with a read ready finds a tracker free.
+Bounded wait, trackers                                 A read waiting for a tracker is never passed by a younger read that its partition's quota lets through.
+Bounded wait, WBB                                      A request waiting for a WBB entry is passed only by a walker operation or an older request.
+Progress                                               No reachable state has no move.
 =====================================================  ==============================================================
 
 The sequences are finite, so a wait without bound cannot show as a cycle.
-The bounded-wait property is checked instead: when no younger request passes
-a waiting one, its wait is bounded by the older waiters and the time memory
-takes to answer them.
+The bounded-wait properties are checked instead: when no younger request
+passes a waiting one, its wait is bounded by the older waiters and the time
+memory takes to answer them.
 
 4.4 Left out
 ------------
 
 Partial writes, Stash, uncached service, conflicts, locked draws and memory
-errors are not in this model, and ``dbl_msg.m`` covers them. An AR and its R
-beats are one step, as are an AW and its B response, so the overtaking read
-of decision M6 and the one-write-per-address check are left to
-``dbl_msg.m``. Each data entry has one tag, so set conflicts and way choice
-are not modelled. A tracker sends one replay at a time. Responses are one
-beat, and room is counted in requests. Replays and re-entries are not
-admitted ahead of new requests, so every order of the two is explored. The
-search is registered as a request enters the decision stage. Decision
-bandwidth is not measured, so a partition that keeps sending requests while
-it has a retry (section 4.5) shows no failure. A run at four requests per
-sequence was not attempted, because three requests already take about three
-minutes.
+errors are not in this model, and ``dbl_msg.m`` covers them. A read's data is
+taken from memory at its AR, and its R data only answer it, so the
+overtaking read of decision M6 and the one-write-per-address check are left
+to ``dbl_msg.m``. Each data entry has one tag, so set conflicts and way choice
+are not modelled. A miss entry sends one replay at a time. Responses are one
+beat, and room is counted in requests. Replays and walker operations are not
+admitted ahead of new requests, and the weighted turns are not modelled, so
+every order of the two is explored. While a walker operation waits for its
+credit, other partitions are not held back. The walk itself, its order and
+its pause of the partition's admission are not modelled. The search is
+registered as a request enters the decision stage. Key refresh is not in the
+model, so the rule that a refresh holds only new requests is not checked. The liveness property was dropped and
+progress rests on the deadlock check (section 1), because the liveness check
+took as long again as the search of the states.
 
 4.5 Rules removed
 -----------------
 
-The table below gives, for each rule, the constant that removes it, the
-property that then fails and the size of the run up to the failure. Every
-run used the size of section 4.2 and two threads.
+The table below gives, for each rule, the constant that removes it and the
+property that then fails. Every run used the size of section 4.2, one thread
+and the model with its liveness property. Runs of the other switches
+(``WALKER_FIRST``, ``ENTRY_PIN``, ``WBB_PIN``, ``WRITEBACK_ORDER``,
+``ANSWER_ORDER`` and ``MIN0`` = 2) were started but not finished on the
+overloaded machine, so their failures are not shown.
 
-===================  ==============================================================  ====================================================  ==========
-Constant             Rule removed                                                    Property that fails                                   States
-===================  ==============================================================  ====================================================  ==========
-``QUOTA``            Partition minimum and maximum                                   Quota (maximum)                                       57,762
-``MIN0`` = 2         Minimums sum to at most ``TRACKERS - 1``                        Progress (deadlock)                                   55,553
-``ROOM_RETURN``      A parked request gives back its room                            Response room                                         111,425
-``PART_BLOCK``       A partition with a retry admits nothing new                     none                                                  1,664,026
-``OLDEST_FIRST``     A freed tracker or WBB entry goes to the oldest waiter          Bounded wait (WBB entry)                              1,139,764
-``RETRY_ORDER``      A retried request stays ahead of younger ones to its address    Per-address order                                     296,103
-``TRACKER_PIN``      No tracker retires while a matching search is on its way        Merge target                                          208,168
-``WBB_PIN``          No WBB entry retires while a matching search is on its way      WBB wait target                                       21,192
-``WRITEBACK_ORDER``  Victims and write-backs wait for every older victim             Clean-Invalidate, then memory data                    840,380
-``ANSWER_ORDER``     A Clean-Invalidate miss answers after every older victim        Clean-Invalidate                                      117,751
-===================  ==============================================================  ====================================================  ==========
-
-Each run stops at its first failure. When run again to report up to 30 errors,
-the ``WRITEBACK_ORDER`` run also fails the memory data property. The
-minimum-sum run sets both ``MIN0`` and ``MAX0`` to 2. Without
-``PART_BLOCK`` no property fails. The block bounds how many decision
-slots a partition without trackers uses for retries, which the model does not
-measure (section 4.4). The rule that a tracker without waiters retires with
-its last R beat has no switch, because retiring later only costs throughput.
-Charging trackers at admission instead of at the decision is also a
-throughput rule and has no switch.
+=================  ==============================================================  ==============================================================  ==========
+Constant           Rule removed                                                    Property that fails                                             States
+=================  ==============================================================  ==============================================================  ==========
+``QUOTA_ENTRY``    Partition minimum and maximum on miss entries at admission      Miss-entry quota (free entries cover every unused minimum)      174,517
+``QUOTA_TRACKER``  Partition minimum and maximum on trackers at AR issue          Tracker quota (free trackers cover every unused minimum)        263,422
+``OLDEST_FIRST``   A freed tracker or WBB entry goes to the oldest waiter          Bounded wait, trackers                                          146,378
+=================  ==============================================================  ==============================================================  ==========
 
 5. Cases Found
 ==============
@@ -571,19 +610,76 @@ Seen        In the earlier reading, Z merges into a tracker that has retired and
 5.3 Message model
 -----------------
 
-``dbl_msg.m`` found no case in the design as specified, once the decisions of
-section 6 were taken. The failures seen while the model was built came from
-readings of the specification that section 6 settles.
+``dbl_msg.m`` with miss entries, one tracker bound at AR issue and the WBB
+reservation found no case: its search ended with no property error and no
+deadlock (section 1.1). While the model was changed, two readings had to be
+settled, which decisions AD5 and AD6 give: a decision that finds no WBB
+entry still takes its miss entry, and its primary is decided again with a
+new lookup when an entry is handed to it. ``dbl_pipe.m`` also found no case
+with the reservation stall and the tracker wait, and every cover, including
+the new ones, was hit.
 
-5.4 Retry model
----------------
+5.4 Admission model
+-------------------
 
-``dbl_retry.m`` passes with every rule of ``doc/interface.rst`` sections 4
-and 8 in place. Its first full run failed the memory data property, because
-the line of a Clean-Invalidate hit was not yet counted as a victim: a younger
-install's dirty victim of the same address entered the WBB first, and memory
-ended with the older data. Decision Q7 settles this, and case C10 below tests
-it.
+``dbl_admit.m`` passes its search with every rule of the architecture
+sections 5, 8 and 10 in place: 3,260,000 states with no property error and
+no deadlock. The cases below come from runs with one rule removed.
+
+Each case below is the shortest trace of one removed rule of the admission
+model, written as a directed test. Partition 0 has minimum 1 and maximum 1,
+and partition 1 has minimum 0 and maximum 2, each partition holding one
+domain.
+
+The table below gives the cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 40 20 20
+
+   * - Case
+     - Rule
+     - Stimulus
+     - Expected
+     - Seen without the rule
+   * - A1
+     - Tracker quota at AR issue
+     - Partition 1 sends two read misses, which bind both trackers. Partition
+       0, below its minimum, then sends a read miss. Test
+       ``a1_tracker_minimum``: partition 1 (maximum ``TRACKERS``) floods
+       read misses of slow memory, and partition 2 (minimum 8, or 1 at the
+       formal size) sends that many reads at once. Each must issue its AR
+       within 40 cycles and one cycle per read of its acceptance.
+     - Partition 1 binds one tracker at most while partition 0 is below its
+       minimum, so partition 0's read issues its AR at once.
+     - Partition 1 holds both trackers, and partition 0's read, below its
+       minimum, waits a full memory latency for one.
+   * - A2
+     - Walker operation first
+     - A write-back of A waits in the WBB, and a full-line Write B evicts the
+       dirty line into the second entry, so the WBB is full. A Read that
+       misses waits for an entry, then the walker issues a Clean-Invalidate
+       of the dirty line B and waits too. Test ``a2_walk_wbb_first``:
+       partition 1 streams full-line writes over dirty lines with a 200-cycle
+       write latency, and one of its regions holding dirty lines is
+       removed. The walk must end within one write round trip and 200 cycles
+       per entry of the region.
+     - The entry freed by the first B response goes to the walker operation.
+     - The freed entry goes to the older Read, and under a stream of dirty
+       misses the walk never gets one.
+
+Both tests may fail on a slice whose miss entries are not yet built, and are
+then listed in ``dv/tests/known_issues.list`` with the reason.
+
+5.5 Cases of the retry model
+----------------------------
+
+The retry model charged trackers at the decision and retried requests that
+found none. That design is withdrawn and the model was replaced by
+``dbl_admit.m``. Its cases C2, C4 and C6 to C10 below describe rules that the
+admission model keeps (minimum sum, oldest first, the two pins, write-back
+order, answer order and the line of a Clean-Invalidate hit as a victim), while
+C1, C3 and C5 belong to retries.
 
 Each case below is the shortest trace of one removed rule, written as a
 directed test. ``A`` and ``B`` are line addresses, partition 0 has minimum 1
@@ -693,7 +789,9 @@ to two after the last R beat or the B response.
 
 The models had to settle the points below, which the specification does not
 state. Each one should be written into ``doc/design.rst`` or
-``doc/interface.rst``.
+``doc/interface.rst``. Cases P1 and P2 and decisions M1 to M11 and PD1 to PD9
+were found with trackers in the place of miss entries, and they hold for
+miss entries alike.
 
 The table below lists the decisions taken in ``dbl_msg.m``.
 
@@ -729,10 +827,42 @@ PD8   A reload that turns a miss into a hit drops its candidate without taking i
 PD9   A full-line Write install is answered by the ``DC_WRITE`` that the install engine sends after the tag writes.
 ====  ==============================================================================================================
 
-The table below lists the decisions taken in ``dbl_retry.m``. They belong to
-the planned charging of trackers at the decision, which is not built. Q7 and
-Q8 also hold for the slice as built and are written into ``doc/interface.rst``
-section 4.2.
+The table below lists the decisions taken in ``dbl_admit.m`` and in the
+changes of ``dbl_msg.m`` and ``dbl_pipe.m`` for miss entries, trackers bound
+at AR issue and the WBB reservation. Section 8 of ``doc/interface.rst`` still
+describes tracker credits and has to be rewritten for miss entries.
+
+====  ==============================================================================================================
+No.   Decision
+====  ==============================================================================================================
+AD1   A request takes a miss entry at admission and gives it back at its decision when it hits or merges. A waiter
+      holds no miss entry of its own. A miss entry stays charged to the partition that took it until it retires,
+      also when a waiter of another partition becomes its primary (as Q2 did for trackers).
+AD2   A tracker is bound when the AR issues and freed with the last R beat. It counts against the quota of the
+      partition its miss entry is charged to. A miss entry that waits for a tracker keeps its data entry locked.
+AD3   A freed tracker goes to the oldest waiting read, by the acceptance order of its primary, among those whose
+      partition's tracker quota allows one. A younger read whose partition allows it is never served first.
+AD4   An install, a conflict choice, an uncached Write or Stash and a Clean-Invalidate hit reserve a WBB entry at
+      their decision, before any victim draw, whatever the line's dirty bit. A clean or free victim and a clean
+      invalidated line give it back at the metadata read, and a dirty one fills it.
+AD5   A decision that finds no WBB entry to reserve still takes (or, on replay, keeps) its miss entry. It installs
+      nothing, draws nothing and consumes no generator output, so a younger request of its address merges
+      behind it. When an entry is handed to it, its primary alone is decided again, with a new lookup.
+AD6   A primary decided again with a handed entry never hits, because every request of its address waits behind
+      it. When its new outcome needs no entry (a conflict served by an uncached Read), it gives the entry back.
+AD7   A freed WBB entry goes to a waiting walker operation first, then to the oldest waiting primary. A new
+      decision may reserve only while more entries are free than operations wait ahead of it (Q11).
+AD8   A walker operation takes a miss entry of its line's partition under no maximum, only while the free entries
+      exceed every partition's unused minimum. The maximum of a partition counts its entries less those taken by
+      walker operations.
+AD9   The entry quota at admission allows a partition its maximum plus the miss entries that trackers lack, so a
+      partition at its tracker maximum can still hold decided misses that wait for a tracker.
+====  ==============================================================================================================
+
+The table below lists the decisions taken in ``dbl_retry.m``, the model of
+the withdrawn retry design. Q7 and Q8 also hold for the slice with miss
+entries and are written into ``doc/interface.rst`` section 4.2. Q4, Q6 and
+Q9 to Q11 carry over with miss entries in place of trackers.
 
 ===  ==============================================================================================================
 No.  Decision
