@@ -95,14 +95,11 @@ endtask
 // walker Clean-Invalidate of a dirty line must take the next freed entry, so
 // the walk ends within one write round trip per dirty line.
 task test_a2_walk_wbb_first();
-  ref_addr_t addrs[$];
-  ref_dom_t doms[$];
   logic [31:0] status;
   longint start;
   longint bound;
   longint limit;
   int region;
-  int dirty;
   bring_up();
   set_regions(0, 16'h000F);
   set_regions(1, 16'h00F0);
@@ -111,7 +108,6 @@ task test_a2_walk_wbb_first();
   serial_mode = 0;
   fill_dirty(8'd1, 4 * ENTRIES / 16);
   region = 5;
-  region_lines(region, addrs, doms, dirty);
 
   // Write-back buffer kept full by the stream
   mem.wr_latency = 200;
@@ -126,12 +122,13 @@ task test_a2_walk_wbb_first();
 
   set_regions(1, 16'h00F0 & ~(16'h1 << region));
   start = vif.cycle;
-  bound = longint'(ENTRIES / 16) * (mem.wr_latency + 4 + MODEL_WALK_SLACK);
+  // One write round trip for each line of the region and one for the last
+  // Clean-Invalidate's own write
+  bound = longint'(ENTRIES / 16 + 1) * (mem.wr_latency + 4 + MODEL_WALK_SLACK);
   limit = start + bound;
   apb_read(REG_STATUS, status);
   while (status[STATUS_WALK_BUSY] && vif.cycle < limit) apb_read(REG_STATUS, status);
-  $display("METRIC walk_under_full_wbb %0d cycles, %0d dirty lines, bound %0d",
-           vif.cycle - start, dirty, bound);
+  $display("METRIC walk_under_full_wbb %0d cycles, bound %0d", vif.cycle - start, bound);
   if (status[STATUS_WALK_BUSY])
     fail($sformatf("walk of region %0d not done %0d cycles after the removal, with the write-back buffer full",
                    region, bound));

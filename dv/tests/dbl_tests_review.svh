@@ -383,15 +383,19 @@ function bit partner_addr(ref_dom_t dom, int e, output ref_addr_t a);
   int i;
   int j;
   int e0;
+  int occupied[$];
   s = model.ent_skew[e];
   i = model.ent_set[e];
   e0 = next_draw_entry(dom);
   if (e0 == e) return 0;
+
+  // Sets of the other skew that hold lines, so the tie-break or the counts
+  // take the partner to the home set
+  for (int k = 0; k < ENTRIES; k++)
+    if (model.ent_valid[k] && model.ent_skew[k] == 1 - s) occupied.push_back(model.ent_set[k]);
+  if (occupied.size() == 0) return 0;
   for (int n = 0; n < 24; n++) begin
-    // A set of the other skew that holds as many lines, so the tie-break or
-    // the counts take the partner to the home set
-    if (n < 16 && model.ent_valid[e0] && model.ent_skew[e0] == 1 - s) j = model.ent_set[e0];
-    else j = model.ent_set[$urandom_range(ENTRIES - 1)];
+    j = occupied[$urandom_range(occupied.size() - 1)];
     a = (s == 0) ? pair_addr(dom, i, j) : pair_addr(dom, j, i);
     copy = new model;
     p = copy.predict(mk(REF_WRITE, a, dom, '0));
