@@ -669,9 +669,8 @@ The table below gives the cases.
        misses the walk never gets one.
 
 Both tests pass at 128 KB on the slice of this release, which still charges
-trackers at admission with the same quota and hands freed write-back entries
-to walker operations first, and ``a1_tracker_minimum`` passes at full size
-as well. The longest AR wait of a read below its partition's minimum was 29
+trackers at admission, and ``a1_tracker_minimum`` passes at full size as
+well. They are to be run again once miss entries are built. The longest AR wait of a read below its partition's minimum was 29
 cycles at 128 KB and 25 at full size, and the walk under a full write-back
 buffer ended after 13,286 cycles at 128 KB. ``a2_walk_wbb_first`` at the
 formal size is listed in ``dv/tests/known_issues.list`` until it runs with
