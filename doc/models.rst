@@ -493,13 +493,13 @@ and the model with its liveness property. Runs of the other switches
 ``ANSWER_ORDER`` and ``MIN0`` = 2) were started but not finished on the
 overloaded machine, so their failures are not shown.
 
-=================  ==============================================================  ==============================================================  ==========
-Constant           Rule removed                                                    Property that fails                                             States
-=================  ==============================================================  ==============================================================  ==========
-``QUOTA_ENTRY``    Partition minimum and maximum on miss entries at admission      Miss-entry quota (free entries cover every unused minimum)      174,517
-``QUOTA_TRACKER``  Partition minimum and maximum on trackers at AR issue          Tracker quota (free trackers cover every unused minimum)        263,422
-``OLDEST_FIRST``   A freed tracker or WBB entry goes to the oldest waiter          Bounded wait, trackers                                          146,378
-=================  ==============================================================  ==============================================================  ==========
+=================  ==========================================================  ==========================================================  =======
+Constant           Rule removed                                                Property that fails                                         States
+=================  ==========================================================  ==========================================================  =======
+``QUOTA_ENTRY``    Partition minimum and maximum on miss entries at admission  Miss-entry quota (free entries cover every unused minimum)  174,517
+``QUOTA_TRACKER``  Partition minimum and maximum on trackers at AR issue       Tracker quota (free trackers cover every unused minimum)    263,422
+``OLDEST_FIRST``   A freed tracker or WBB entry goes to the oldest waiter      Bounded wait, trackers                                      146,378
+=================  ==========================================================  ==========================================================  =======
 
 5. Cases Found
 ==============
