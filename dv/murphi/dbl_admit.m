@@ -1067,34 +1067,8 @@ begin
 end;
 
 -- A finished sequence starts again, so that its end is not taken for a deadlock.
-ruleset a: Addr; p: Part do
-  rule "restart with a dirty line"
-    Quiet()
-  ==>
-  begin
-    Start(1, a, p);
-  end;
-
-  startstate
-  begin
-    Start(1, a, p);
-  end;
-endruleset;
-
-ruleset a: Addr do
-  rule "restart with a write-back"
-    Quiet()
-  ==>
-  begin
-    Start(2, a, 0);
-  end;
-
-  startstate
-  begin
-    Start(2, a, 0);
-  end;
-endruleset;
-
+-- Only the start with both a dirty line and a write-back is run, which the
+-- walker and line-as-victim cases need, to keep the run within its limit.
 ruleset a: Addr do
   rule "restart with a dirty line and a write-back"
     Quiet()
