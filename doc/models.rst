@@ -417,8 +417,12 @@ removed.
 --------
 
 The model is run at the size below. Addresses, entries, miss entries and WBB
-entries are scalarsets. Each sequence starts with one dirty line, one
-write-back waiting in the WBB, or both, as left by earlier requests.
+entries are scalarsets. Each sequence starts with one dirty line of one
+partition and a write-back of the same address from the other partition
+waiting in the WBB, as left by earlier requests. The walker case and the
+line-as-victim case need both. The starts with only one of them, which the
+retry model also ran, are left out, because with them the search of the
+states took about 770 s on one thread.
 
 ======================  ====================================
 Item                    Size
