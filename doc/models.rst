@@ -45,26 +45,25 @@ The runs were made with rumur v2025.02.02-1, compiled as ``make model``
 compiles them. The build machine was shared with other work during the runs,
 so the wall times are far above those of an idle machine.
 
-The table below gives the last run of each model. ``dbl_msg.m`` and
-``dbl_pipe.m`` were built with ``--threads 2``, ``dbl_admit.m`` with
-``--threads 2`` and the liveness property that it has since dropped. In each
-run the search of the states ended with no property error and no deadlock,
-and the liveness check that follows it was stopped by the time limit given.
-Runs of the final ``dbl_admit.m`` (without liveness) and of ``dbl_msg.m`` on
-one thread were stopped at 1,500 s after about 440,000 states, because the
-machine was overloaded (load average 40 to 48 on 8 cores), so no model has a
-run of this release within the 300 s limit of ``make model``.
+The table below gives the last run of each model. ``dbl_admit.m`` was run
+as it stands, with ``--threads 2``. ``dbl_msg.m`` and ``dbl_pipe.m`` were run
+with ``--threads 2`` on a machine with a load average of about 40 on 8 cores.
+Their search of the states ended with no property error and no deadlock, and
+the liveness check that follows it was stopped by the time limit given, so
+their liveness is not shown for this release.
 
-===============  ==========  ===============  ==========================================
-Model            States      Search           Result
-===============  ==========  ===============  ==========================================
-``dbl_msg.m``    260,000     224 s            No error. Liveness stopped at 400 s.
-``dbl_admit.m``  3,260,000   485 s            No error. Liveness stopped at 600 s.
-``dbl_pipe.m``   410,000     300 s            No error, every cover hit. Liveness
-                                              stopped at 600 s.
-===============  ==========  ===============  ==========================================
+===============  ==========  ===========  ==========================================
+Model            States      Search       Result
+===============  ==========  ===========  ==========================================
+``dbl_msg.m``    260,000     224 s        No error. Liveness stopped at 400 s.
+``dbl_admit.m``  1,729,018   157 s        No error (9,296,434 rules fired).
+``dbl_pipe.m``   410,000     300 s        No error, every cover hit. Liveness
+                                          stopped at 600 s.
+===============  ==========  ===========  ==========================================
 
-The state counts are rounded to the last progress report of the search.
+The state counts of ``dbl_msg.m`` and ``dbl_pipe.m`` are rounded to the last
+progress report of the search. A run of ``dbl_admit.m`` with the three start
+states of the retry model searched 3,260,000 states with no error.
 
 2. Message Model
 ================
@@ -626,9 +625,8 @@ the new ones, was hit.
 5.4 Admission model
 -------------------
 
-``dbl_admit.m`` passes its search with every rule of the architecture
-sections 5, 8 and 10 in place: 3,260,000 states with no property error and
-no deadlock. The cases below come from runs with one rule removed.
+``dbl_admit.m`` passes with every rule of the architecture sections 5, 8 and
+10 in place: 1,729,018 states with no property error and no deadlock. The cases below come from runs with one rule removed.
 
 Each case below is the shortest trace of one removed rule of the admission
 model, written as a directed test. Partition 0 has minimum 1 and maximum 1,
