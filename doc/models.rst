@@ -490,8 +490,8 @@ took as long again as the search of the states.
 -----------------
 
 The table below gives, for each rule, the constant that removes it and the
-property that then fails. Every run used the size of section 4.2, one thread
-and the model with its liveness property. Runs of the other switches
+property that then fails. Every run used one thread and the model before it
+was cut down, with its three start states and its liveness property. Runs of the other switches
 (``WALKER_FIRST``, ``ENTRY_PIN``, ``WBB_PIN``, ``WRITEBACK_ORDER``,
 ``ANSWER_ORDER`` and ``MIN0`` = 2) were started but not finished on the
 overloaded machine, so their failures are not shown.
