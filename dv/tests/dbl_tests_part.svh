@@ -1563,6 +1563,7 @@ endfunction
 // Shapes the two sets of Y until its conflict choice takes an entry of one
 // region of the partition while another region still offers a candidate. The
 // outcomes with the old and the new bitmap are kept in two model copies.
+// Region -1 is returned when the sets of Y never reach that state.
 task shape_choice(ref_req y, output int region, output ref_model old_model,
                   output ref_model new_model, output ref_pred po, output ref_pred pn);
   ref_addr_t addrs[$];
@@ -1607,8 +1608,7 @@ task shape_choice(ref_req y, output int region, output ref_model old_model,
       filler_write(y.dom, '{s0}, '{s1});
     end
   end
-  fail("stimulus: the conflict never took an entry of a region that could be removed");
-  finish_test();
+  region = -1;
 endtask
 
 task choice_restart();
@@ -1666,13 +1666,22 @@ task test_conflict_region_removed();
   for (int round = 0; round < rounds; round++) begin
     offset = CHOICE_OFFSETS[round%$size(CHOICE_OFFSETS)];
     op = round % 4;
-    case (op)
-      0: y = mk(REF_READ, fresh_addr(CHOICE_DOM), CHOICE_DOM);
-      1: y = mk(REF_WRITE, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line(), rand_partial_be());
-      2: y = mk(REF_WRITE, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line());
-      default: y = mk(REF_STASH, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line(), rand_be());
-    endcase
-    shape_choice(y, region, old_model, new_model, po, pn);
+    // Sets that cannot offer such a choice at the formal size are left for
+    // another line of the same opcode
+    region = -1;
+    for (int attempt = 0; attempt < 8 && region < 0; attempt++) begin
+      case (op)
+        0: y = mk(REF_READ, fresh_addr(CHOICE_DOM), CHOICE_DOM);
+        1: y = mk(REF_WRITE, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line(), rand_partial_be());
+        2: y = mk(REF_WRITE, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line());
+        default: y = mk(REF_STASH, fresh_addr(CHOICE_DOM), CHOICE_DOM, rand_line(), rand_be());
+      endcase
+      shape_choice(y, region, old_model, new_model, po, pn);
+    end
+    if (region < 0) begin
+      fail("stimulus: the conflict never took an entry of a region that could be removed");
+      finish_test();
+    end
     owned = model.part_regions[CHOICE_PART];
     y.exp_status = po.status;
     y.exp_check = po.check_data ? CHECK_EXACT : CHECK_NONE;
@@ -1910,33 +1919,7 @@ function bit empty_batch(int round, ref_dom_t dom, ref_dom_t other, ref_addr_t x
   // Four trackers at the formal size: a fifth request would wait for a credit,
   // and admission could then reorder the two partitions' installs
   if (TRACKERS > 4) q.push_back(mk(REF_WRITE, fresh_addr(other), other, rand_line()));
-  return !batch_may_lock(q) && clean_inv_stable(q);
-endfunction
-
-// The way of a Clean-Invalidate hit is neither valid nor invalid until the
-// line is removed, so a later miss of the batch must choose alike either way
-function bit clean_inv_stable(ref_req q[$]);
-  ref_model copy;
-  int busy_skew[$];
-  int busy_set[$];
-  int busy_way[$];
-  int s;
-  int i;
-  int w;
-  copy = new model;
-  foreach (q[k]) begin
-    if (q[k].op == REF_CLEAN_INV && copy.lookup(q[k].dom, q[k].addr, s, i, w)) begin
-      busy_skew.push_back(s);
-      busy_set.push_back(i);
-      busy_way.push_back(w);
-    end else if (q[k].op != REF_CLEAN_INV && !copy.holds(q[k].dom, q[k].addr) &&
-                 (!choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set) ||
-                  !way_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set, busy_way))) begin
-      return 0;
-    end
-    void'(copy.predict(q[k]));
-  end
-  return 1;
+  return !batch_may_lock(q, 1);
 endfunction
 
 function bit in_sets(ref_req r, int s0, int s1);

@@ -19,6 +19,10 @@ localparam logic [15:0] REG_PART_MAX = 16'h010C;
 // redraws four times and is served uncached
 localparam int LOCKED_AR_BOUND = 64;
 
+// Generator outputs one request can consume: three relocation attempts and
+// four draws
+localparam int DRAW_LOOKAHEAD = 7;
+
 // -----------------------------------------------------------------------------
 // Model queries
 // -----------------------------------------------------------------------------
@@ -82,49 +86,92 @@ function bit choice_stable(ref_model m, ref_dom_t dom, ref_addr_t a, int busy_sk
   return skew_choice(count[0], count[1]) == skew_choice(fewer[0], fewer[1]);
 endfunction
 
-// The tag goes to the lowest invalid way, so a busy way must not be the lowest
-// invalid way of its set in the serialized model
+// The tag goes to the lowest invalid way, and a busy way is neither valid nor
+// invalid (section 5.3). In the set the miss chooses, a busy way must not be
+// the lowest invalid way of the serialized model, or the slice takes the next
+// one while the old tag waits for its invalidation.
 function bit way_stable(ref_model m, ref_dom_t dom, ref_addr_t a, int busy_skew[$],
                         int busy_set[$], int busy_way[$]);
+  int choice;
+  choice = skew_choice(m.count_invalid(0, m.set_index(0, dom, a)),
+                       m.count_invalid(1, m.set_index(1, dom, a)));
   foreach (busy_skew[b])
-    if (m.set_index(busy_skew[b], dom, a) == busy_set[b] &&
+    if ((choice == busy_skew[b] || choice == 3) &&
+        m.set_index(busy_skew[b], dom, a) == busy_set[b] &&
         m.lowest_invalid(busy_skew[b], busy_set[b]) == busy_way[b])
       return 0;
   return 1;
 endfunction
 
 // An install in the batch may find its drawn entry held by an older install or
-// Clean-Invalidate of the same batch, or see a way freed by an older eviction.
-// The slice then redraws or chooses differently from the serialized model, so
-// such batches are avoided.
-function bit batch_may_lock(ref_req q[$]);
+// Clean-Invalidate of the same batch, or see a way that an older eviction has
+// not yet written invalid. The slice then redraws, or chooses another skew or
+// way, than the serialized model, so such batches are avoided. With
+// clean_inv_busy the way of a Clean-Invalidate hit counts as busy too, for
+// batches whose later misses can be decided before the line is removed.
+function bit batch_may_lock(ref_req q[$], bit clean_inv_busy = 0);
   ref_model copy;
   ref_pred p;
   int held[$];
   int busy_skew[$];
   int busy_set[$];
+  int busy_way[$];
   int s;
   int i;
   int w;
   int e;
+  int draw_entries[$];
+  bit draw_valid[$];
+  int draw_skew[$];
+  int draw_set[$];
+  int draw_way[$];
   copy = new model;
   foreach (q[k]) begin
-    if (q[k].op == REF_CLEAN_INV && copy.lookup(q[k].dom, q[k].addr, s, i, w))
+    if (q[k].op == REF_CLEAN_INV && copy.lookup(q[k].dom, q[k].addr, s, i, w)) begin
       held.push_back(copy.tag_fptr[s][i][w]);
+      if (clean_inv_busy) begin
+        busy_skew.push_back(s);
+        busy_set.push_back(i);
+        busy_way.push_back(w);
+      end
+    end
     if (q[k].op != REF_CLEAN_INV && !copy.holds(q[k].dom, q[k].addr) &&
-        !choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set))
+        (!choice_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set) ||
+         !way_stable(copy, q[k].dom, q[k].addr, busy_skew, busy_set, busy_way)))
       return 1;
-    e = copy.draw_entry(perm(copy.key_gen, 8'd0, 42'(copy.gen_count)),
-                        copy.part_regions[copy.domain_part[q[k].dom]]);
-    s = copy.ent_skew[e];
-    i = copy.ent_set[e];
+
+    // Places of the lines that the next draws would evict, since relocation
+    // attempts and redraws come before or after the install's own draw
+    draw_valid.delete();
+    draw_skew.delete();
+    draw_set.delete();
+    draw_way.delete();
+    draw_entries.delete();
+    for (int j = 0; j < DRAW_LOOKAHEAD && copy.part_regions[copy.domain_part[q[k].dom]] != 0; j++) begin
+      e = copy.draw_entry(perm(copy.key_gen, 8'd0, 42'(copy.gen_count + j)),
+                          copy.part_regions[copy.domain_part[q[k].dom]]);
+      draw_entries.push_back(e);
+      draw_valid.push_back(copy.ent_valid[e]);
+      draw_skew.push_back(copy.ent_skew[e]);
+      draw_set.push_back(copy.ent_set[e]);
+      draw_way.push_back(copy.ent_way[e]);
+    end
     p = copy.predict(q[k]);
     if (p.install) begin
       foreach (held[h]) if (held[h] == p.entry) return 1;
       held.push_back(p.entry);
-      if (p.evicted) begin
-        busy_skew.push_back(s);
-        busy_set.push_back(i);
+
+      // A conflict choice writes the new tag over the old one, so only a
+      // drawn victim leaves a busy way
+      if (p.evicted && !p.conflict_evict) begin
+        e = -1;
+        foreach (draw_entries[j]) if (e < 0 && draw_entries[j] == p.entry) e = j;
+        if (e < 0) return 1;
+        if (draw_valid[e]) begin
+          busy_skew.push_back(draw_skew[e]);
+          busy_set.push_back(draw_set[e]);
+          busy_way.push_back(draw_way[e]);
+        end
       end
     end
   end
@@ -296,6 +343,104 @@ task find_victim(ref_dom_t victim_dom, ref_dom_t install_dom, bit dirty,
   finish_test();
 endtask
 
+// Tags of the set other than the given line, in the model
+function int set_lines(int skew, int set, ref_addr_t a, ref_dom_t dom);
+  int n;
+  n = 0;
+  for (int w = 0; w < model.usable_ways; w++)
+    if (model.tag_valid[skew][set][w] &&
+        !(model.tag_addr[skew][set][w] == a && model.tag_dom[skew][set][w] == dom))
+      n++;
+  return n;
+endfunction
+
+// Clean-Invalidates, which consume no generator output, empty the victim's
+// set in its other skew, so a reinstall of the victim after its eviction goes
+// there while its home set keeps another line. The busy way of the victim then
+// decides neither the skew nor the way.
+task steer_reinstall(ref_dom_t dom, ref_addr_t victim);
+  int s;
+  int i;
+  int j;
+  ref_addr_t lines[$];
+  ref_dom_t doms[$];
+  if (!model.lookup(dom, victim, s, i, j)) return;
+  j = model.set_index(1 - s, dom, victim);
+  for (int w = 0; w < model.usable_ways; w++) begin
+    if (!model.tag_valid[1-s][j][w]) continue;
+    lines.push_back(model.tag_addr[1-s][j][w]);
+    doms.push_back(model.tag_dom[1-s][j][w]);
+  end
+  foreach (lines[k]) check_serial(mk(REF_CLEAN_INV, lines[k], doms[k]));
+endtask
+
+// Full-line write of a line of the domain that lands beside the line of entry
+// e in its home set, from the next generator output
+function bit partner_addr(ref_dom_t dom, int e, output ref_addr_t a);
+  ref_model copy;
+  ref_pred p;
+  int s;
+  int i;
+  int j;
+  int e0;
+  int occupied[$];
+  s = model.ent_skew[e];
+  i = model.ent_set[e];
+  e0 = next_draw_entry(dom);
+  if (e0 == e) return 0;
+
+  // Sets of the other skew that hold lines, so the tie-break or the counts
+  // take the partner to the home set
+  for (int k = 0; k < ENTRIES; k++)
+    if (model.ent_valid[k] && model.ent_skew[k] == 1 - s) occupied.push_back(model.ent_set[k]);
+  if (occupied.size() == 0) return 0;
+  for (int n = 0; n < 24; n++) begin
+    j = occupied[$urandom_range(occupied.size() - 1)];
+    a = (s == 0) ? pair_addr(dom, i, j) : pair_addr(dom, j, i);
+    copy = new model;
+    p = copy.predict(mk(REF_WRITE, a, dom, '0));
+    if (p.install && !p.conflict && p.skew == s && p.set == i && copy.ent_valid[e] &&
+        copy.ent_skew[e] == s && copy.ent_set[e] == i)
+      return 1;
+  end
+  return 0;
+endfunction
+
+// Victim for a batch that evicts it and then reinstalls it. The next draw of
+// the domain lands on a dirty line of it whose home set holds another line,
+// either found so or made so by a partner write from the output before.
+// Random victims at full size sit alone at way 0 of their home set, where a
+// reinstall in that set is never stable, so the search steers instead.
+task find_steered_victim(ref_dom_t dom, output ref_addr_t victim, output ref_addr_t installer);
+  int e;
+  int e1;
+  ref_addr_t partner;
+  for (int n = 0; n < 800; n++) begin
+    e = next_draw_entry(dom);
+    if (model.ent_valid[e] && model.ent_dirty[e] && entry_dom(e) == dom &&
+        set_lines(model.ent_skew[e], model.ent_set[e], entry_addr(e), dom) > 0) begin
+      victim = entry_addr(e);
+      steer_reinstall(dom, victim);
+      installer = fresh_addr(dom);
+      return;
+    end
+    e1 = model.draw_entry(perm(model.key_gen, 8'd0, 42'(model.gen_count + 1)),
+                          model.part_regions[model.domain_part[dom]]);
+    if (model.ent_valid[e1] && model.ent_dirty[e1] && entry_dom(e1) == dom &&
+        partner_addr(dom, e1, partner)) begin
+      check_write(partner, dom, rand_line());
+      if (next_draw_entry(dom) != e1 || !model.ent_valid[e1]) continue;
+      victim = entry_addr(e1);
+      steer_reinstall(dom, victim);
+      installer = fresh_addr(dom);
+      return;
+    end
+    fill_one(dom);
+  end
+  fail("no victim whose home set holds another line");
+  finish_test();
+endtask
+
 // -----------------------------------------------------------------------------
 // R1: victim drawn while a read and a partial write of it follow
 // -----------------------------------------------------------------------------
@@ -314,7 +459,7 @@ task test_r1_victim_spacing();
     for (int spacing = 0; spacing <= 4; spacing++) begin
       ok = 0;
       for (int tries = 0; tries < 200 && !ok; tries++) begin
-        find_victim(dom, dom, 1, victim, installer);
+        find_steered_victim(dom, victim, installer);
         e = next_draw_entry(dom);
         q.delete();
         q.push_back(mk(REF_WRITE, installer, dom, rand_line()));
@@ -1055,7 +1200,7 @@ task test_dirty_victim_reread();
       ok = 0;
       set_memory(40);
       for (int tries = 0; tries < 200 && !ok; tries++) begin
-        find_victim(dom, dom, 1, victim, installer);
+        find_steered_victim(dom, victim, installer);
         e = next_draw_entry(dom);
         if (round == 0)
           q = '{mk(REF_WRITE, installer, dom, rand_line()), mk(REF_READ, victim, dom)};
