@@ -23,6 +23,11 @@ localparam int SHARE_TOLERANCE_PCT = 10;
 // its queue holds a request whenever admission looks at it
 localparam int SHARE_QUEUED = 4;
 
+// The four sources together stay within the request pool. A full pool holds
+// the request port in arrival order, and the weights then no longer decide.
+localparam int SHARE_POOL_ROOM = 2 * (POOL_SLOTS - 4 * SHARE_QUEUED);
+localparam int SHARE_ROOM      = (RSP_ROOM < SHARE_POOL_ROOM) ? RSP_ROOM : SHARE_POOL_ROOM;
+
 // The weight shares hold only while every queue has a request, so a window in
 // which a queue was empty for longer is a stimulus failure
 localparam int SHARE_BUSY_MIN_PCT = 90;
@@ -996,7 +1001,7 @@ task test_partition_shares();
   // All four together, each source sized to its part of the response room
   foreach (depth[p]) begin
     miss[p] = 0;
-    depth[p] = RSP_ROOM / 2 * SHARE_WEIGHT[p] / 8 + SHARE_QUEUED;
+    depth[p] = SHARE_ROOM / 2 * SHARE_WEIGHT[p] / 8 + SHARE_QUEUED;
   end
   share_run(hitters, miss, depth, cycles, share, p99, busy);
   for (int p = 0; p < 4; p++) begin
@@ -1063,7 +1068,7 @@ task test_r11_reloc_isolation();
   foreach (depth[p]) begin
     active[p] = hitters[p];
     miss[p] = 0;
-    depth[p] = RSP_ROOM / 2 * SHARE_WEIGHT[p] / 8 + SHARE_QUEUED;
+    depth[p] = SHARE_ROOM / 2 * SHARE_WEIGHT[p] / 8 + SHARE_QUEUED;
   end
   share_run(active, miss, depth, cycles, share, base, busy);
   for (int p = 0; p < 3; p++) begin
@@ -1079,7 +1084,7 @@ task test_r11_reloc_isolation();
   foreach (depth[p]) begin
     active[p] = 1;
     miss[p] = !hitters[p];
-    depth[p] = hitters[p] ? RSP_ROOM / 2 * SHARE_WEIGHT[p] / 8 + SHARE_QUEUED : 16;
+    depth[p] = hitters[p] ? SHARE_ROOM / 2 * SHARE_WEIGHT[p] / 8 + SHARE_QUEUED : 16;
   end
 
   // The same misses with relocation off hold the same response room
