@@ -357,3 +357,87 @@ The table below lists the findings.
      - Flags are registered and count the decision presented in the cycle
        they are used. The second case has no park buffer to meet.
      - ``make elab``: clean
+
+4. Miss Entry Findings
+======================
+
+Trackers charged at admission cap read misses near 0.43 lines per cycle, so
+the design now charges a miss entry at admission and binds one of the
+trackers, which are the AXI read IDs, when a read's AR is issued. Replays and
+walker operations enter within their partition's weighted turn, and every
+user of a write-back entry is to reserve it at its decision. The changed
+design was reviewed before its RTL by a reviewer who had only the
+requirements and the changed design. The miss entries, the trackers and the
+turns are built. The write-back reservation is not built in this release,
+so a full write-back buffer still holds the decision stage. The table below
+lists the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - V1
+     - A refresh stops admission and waits for every miss entry, but a
+       partial Write's replay after its fill needs a weighted turn, which a
+       stopped admission never grants. The refresh and every queue hang.
+     - high
+     - A refresh holds only new requests. Replays and walker operations keep
+       their partition's turns (interface specification, section 6.4).
+     - ``v1_refresh_replays`` (formal size and 128 KB): passes
+   * - V2
+     - A miss to X installs and waits for a tracker behind a write-back entry
+       that holds another domain's dirty X. The write-back returns an error,
+       the miss is answered with an error and retires, and its tag stays
+       valid on an entry that was never filled. A later read of X hits and
+       returns the other domain's old line.
+     - high
+     - A miss that has installed and waits on a failing write-back entry is
+       failed like a fill error, and its tag and data entry are released
+       (interface specification, section 9).
+     - ``v2_wb_err_installed`` (formal size and 128 KB): passes
+   * - V3
+     - Minimums counted only in miss entries guarantee no tracker. One
+       partition's burst holds every tracker, and another partition's
+       reserved misses wait a full memory latency for one.
+     - high
+     - The minimum and maximum apply at AR issue to trackers with the same
+       rule as at admission, and the minimums sum to at most the trackers
+       less one (interface specification, section 8.2).
+     - ``v3_tracker_min`` (formal size and 128 KB): the tracker rule holds
+       at every AR, but an idle read presents its AR 5 to 6 cycles after
+       its decision against the two of section 8.2, listed. Formal: FORMALV3
+   * - V4
+     - A partition streams dirty write misses, so a miss entry always waits
+       for a write-back entry. A walker operation on a removed region never
+       gets a freed entry, because each goes to the oldest waiting miss, and
+       the walk never ends.
+     - high
+     - A waiting walker operation takes the next freed entry ahead of every
+       miss entry (interface specification, section 8.5).
+     - ``v4_walk_dirty_stream`` (formal size and 128 KB): passes, with a
+       walk of 13,398 cycles beside the stream against a bound of 15,481 at
+       128 KB. ``a2_walk_wbb_first`` fails at the formal size and is
+       listed, because the reservation that hands a freed entry to the
+       walker first is not built.
+   * - V5
+     - With the buffer full an entry is held from its hand-off through the
+       waiting miss's replay, so all-dirty misses run near 0.2 lines per
+       cycle, not the 0.25 the plan stated.
+     - medium
+     - The specification states the all-dirty rate as ``WBB_ENTRIES /
+       (T_w + 16)``, 0.198 lines per cycle at a write round trip of 65
+       cycles (section 10).
+     - ``dirty_miss_stream``: 0.167 lines per cycle, listed, because the
+       reservation is not built and a full buffer holds the decision stage
+   * - V6
+     - The plan said that writes never take a tracker, which contradicts
+       the fetch of a partial Write.
+     - low
+     - Reworded: full-line Writes and Stashes, uncached writes and
+       Clean-Invalidates take no tracker (section 8.2).
+     - none, wording

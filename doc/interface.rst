@@ -824,6 +824,10 @@ decided before it also waiting, gets an entry within
 ``T_w`` is the write round trip of section 10, provided memory answers every
 write. ``N`` is below ``MISS_ENTRIES + 4``.
 
+The reservation is not built in this release. A decision that needs an
+entry while none is free holds the decision stage until one frees, and the
+known issues of the README give the figures that this affects.
+
 9. Errors
 =========
 
