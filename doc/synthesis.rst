@@ -649,7 +649,7 @@ Cycles with an unknown control     1 in reset, 0 after its release
 Wall time                          21 s (after synthesis)
 =================================  ========================================
 
-The netlist has no internal names of the RTL, so the testbench of the netlist
-(``dv/gls/dbl_gls_tb.sv``) leaves out the tracker and statistics monitors of
-the RTL testbench. The checks of the responses, the memory and the final
+The netlist has no internal names of the RTL, so the testbench built with
+``DBL_NETLIST`` leaves out the tracker and statistics monitors and adds the
+check of known control outputs (``dv/gls/dbl_gls_check.sv``). The checks of the responses, the memory and the final
 flush are the same.

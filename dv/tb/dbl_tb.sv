@@ -126,8 +126,10 @@ module dbl_tb;
   );
 
   // ---------------------------------------------------------------------------
-  // Tracker monitor
+  // Internal probes
   // ---------------------------------------------------------------------------
+
+`ifndef DBL_NETLIST
 
   assign tb_if.adm_fire   = u_dut.adm_valid && u_dut.adm_ready;
   assign tb_if.adm_replay = u_dut.adm_req.replay;
@@ -187,6 +189,33 @@ module dbl_tb;
     .i_rcmd       (u_dut.rcmd)
   );
 
+
+  assign tb_if.dec_fire  = u_dut.dec_valid;
+  assign tb_if.dec_id    = u_dut.dec.id;
+  assign tb_if.dcmd_fire = u_dut.dec_dcmd_valid;
+  assign tb_if.dcmd_id   = u_dut.dec_dcmd.id;
+`else
+  // A netlist has no internal nets by name, so the admission and decision
+  // probes stay idle and the monitors that read them are left out
+  assign tb_if.adm_fire       = 1'b0;
+  assign tb_if.adm_replay     = 1'b0;
+  assign tb_if.adm_id         = '0;
+  assign tb_if.adm_part       = '0;
+  assign tb_if.credit_valid   = 1'b0;
+  assign tb_if.credit_part    = '0;
+  assign tb_if.trk_free_valid = 1'b0;
+  assign tb_if.trk_free_part  = '0;
+  assign tb_if.dec_fire       = 1'b0;
+  assign tb_if.dec_id         = '0;
+  assign tb_if.dcmd_fire      = 1'b0;
+  assign tb_if.dcmd_id        = '0;
+
+  dbl_gls_check u_gls_check (
+    .i_clk (clk),
+    .tb_if (tb_if)
+  );
+`endif
+
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
@@ -218,14 +247,5 @@ module dbl_tb;
     env = new(tb_if, mem);
     env.run();
   end
-
-  // ---------------------------------------------------------------------------
-  // Decision watch
-  // ---------------------------------------------------------------------------
-
-  assign tb_if.dec_fire  = u_dut.dec_valid;
-  assign tb_if.dec_id    = u_dut.dec.id;
-  assign tb_if.dcmd_fire = u_dut.dec_dcmd_valid;
-  assign tb_if.dcmd_id   = u_dut.dec_dcmd.id;
 
 endmodule
