@@ -70,4 +70,4 @@ EQ_RUN         = python3 tools/eqcheck_run.py
 # netlist starts unknown. Timing checks of the cell models are off.
 GLS_CMD        = poppy sim --timescale 1ns/1ps -nospecify -f dv/gls/dbl_gls.f \
                  -f dv/macros/dbl_macros.f $(addprefix -v ,$(GLS_CELLS)) $(1) \
-                 --top dbl_gls_tb --seed $(2) $(3)
+                 --top dbl_tb --seed $(2) $(3)
