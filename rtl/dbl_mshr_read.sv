@@ -101,6 +101,10 @@ module dbl_mshr_read
   // it: for the partition that bound, and for the others after a bind from
   // below or above the binding partition's minimum. The bound partition picks
   // among them. Frees in that cycle only loosen the quota.
+  //
+  // A bind reaches the held counts one cycle late, from bind_part_r, to keep
+  // the pick of the oldest entry off the count adders. held_eff adds it back.
+  count_t [  PARTITIONS-1:0] held_eff;
   sum_t                      reserve;
   count_t                    gap             [  PARTITIONS];
   logic   [  PARTITIONS-1:0] below_min;
@@ -113,24 +117,25 @@ module dbl_mshr_read
   always_comb begin
     reserve = '0;
     for (int p = 0; p < PARTITIONS; p++) begin
-      below_min[p] = held_r[p] < count_t'(i_part_min[p]);
-      gap[p] = below_min[p] ? count_t'(i_part_min[p]) - held_r[p] : '0;
+      held_eff[p] = held_r[p] + count_t'(bind_r && (bind_part_r == part_t'(p)));
+      below_min[p] = held_eff[p] < count_t'(i_part_min[p]);
+      gap[p] = below_min[p] ? count_t'(i_part_min[p]) - held_eff[p] : '0;
       reserve += sum_t'(gap[p]);
     end
 
     for (int p = 0; p < PARTITIONS; p++) begin
-      quota_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
+      quota_nxt[p] = (held_eff[p] < count_t'(i_part_max[p]))
                   && (free_r >= count_t'(1))
                   && (below_min[p] || (sum_t'(free_r) > reserve));
-      quota_self_nxt[p] = (held_r[p] + count_t'(1) < count_t'(i_part_max[p]))
+      quota_self_nxt[p] = (held_eff[p] + count_t'(1) < count_t'(i_part_max[p]))
                        && (free_r >= count_t'(2))
-                       && ((held_r[p] + count_t'(1) < count_t'(i_part_min[p]))
+                       && ((held_eff[p] + count_t'(1) < count_t'(i_part_min[p]))
                         || (below_min[p] ? (sum_t'(free_r) > reserve)
                                          : (sum_t'(free_r) > reserve + sum_t'(1))));
-      quota_below_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
+      quota_below_nxt[p] = (held_eff[p] < count_t'(i_part_max[p]))
                         && (free_r >= count_t'(2))
                         && (below_min[p] || (sum_t'(free_r) > reserve));
-      quota_above_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
+      quota_above_nxt[p] = (held_eff[p] < count_t'(i_part_max[p]))
                         && (free_r >= count_t'(2))
                         && (below_min[p] || (sum_t'(free_r) > reserve + sum_t'(1)));
     end
@@ -237,8 +242,11 @@ module dbl_mshr_read
 
     if (ar_load) begin
       busy_nxt[trk_pick] = 1'b1;
-      held_nxt[i_part[ar_pick]] += count_t'(1);
       free_nxt -= count_t'(1);
+    end
+
+    if (bind_r) begin
+      held_nxt[bind_part_r] += count_t'(1);
     end
   end
 
@@ -339,7 +347,7 @@ module dbl_mshr_read
 
   a_trk_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (busy_count + free_r == count_t'(TRACKERS)) && (held_sum == busy_count))
+    (busy_count + free_r == count_t'(TRACKERS)) && (held_sum + count_t'(bind_r) == busy_count))
   else $error("dbl_mshr_read: tracker counts disagree");
 
   a_beat_bound :
