@@ -402,6 +402,14 @@ module dbl_mshr
   a_err_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_owed_r != 2'd3)
   else $error("dbl_mshr: error event backlog");
+
+  // Entry numbers that reach the entry arrays from outside
+  a_ent_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_dec_valid |-> (int'(i_dec.ent) < MISS_ENTRIES))
+    and (i_search_valid && i_search_replay |-> (int'(i_search_ent) < MISS_ENTRIES))
+    and (i_wbb_alloc_valid |-> (int'(i_wbb_alloc_ent) < MISS_ENTRIES)))
+  else $error("dbl_mshr: entry number out of range");
 `endif
 
 endmodule

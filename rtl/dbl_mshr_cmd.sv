@@ -65,11 +65,31 @@ module dbl_mshr_cmd
   ent_t  rel_ent_r;
   fptr_t rel_fptr_r;
   logic  cmd_take;
+  dcmd_t cmd_word;
+  fptr_t rel_fptr;
+  addr_t wbb_addr;
 
   always_comb begin
     cmd_pick = rr_ent(i_cmd_req, cmd_last_r);
     rel_pick = first_ent(i_rel_req);
     wbb_pick = first_ent(i_wbb_req);
+
+    // Picked fields selected one-hot, because MISS_ENTRIES is not a power of
+    // two and an indexed read could pass the end of the arrays
+    cmd_word = '0;
+    rel_fptr = '0;
+    wbb_addr = '0;
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      if (cmd_pick == ent_t'(e)) begin
+        cmd_word |= i_cmd_word[e];
+      end
+      if (rel_pick == ent_t'(e)) begin
+        rel_fptr |= i_fptr[e];
+      end
+      if (wbb_pick == ent_t'(e)) begin
+        wbb_addr |= i_addr[e];
+      end
+    end
 
     cmd_take = cmd_valid_r && i_dcmd_ready;
     cmd_load = (|i_cmd_req) && (!cmd_valid_r || i_dcmd_ready);
@@ -78,7 +98,7 @@ module dbl_mshr_cmd
 
   assign o_wbb_req_valid = |i_wbb_req;
   assign o_wbb_req_ent   = wbb_pick;
-  assign o_wbb_req_addr  = i_addr[wbb_pick];
+  assign o_wbb_req_addr  = wbb_addr;
 
   // ---------------------------------------------------------------------------
   // Output registers
@@ -115,11 +135,11 @@ module dbl_mshr_cmd
   always_ff @(posedge i_clk) begin
     if (cmd_load) begin
       cmd_ent_r <= cmd_pick;
-      cmd_r     <= i_cmd_word[cmd_pick];
+      cmd_r     <= cmd_word;
     end
     if (rel_load) begin
       rel_ent_r  <= rel_pick;
-      rel_fptr_r <= i_fptr[rel_pick];
+      rel_fptr_r <= rel_fptr;
     end
   end
 

@@ -203,22 +203,55 @@ module dbl_mshr_read
   logic r_err_any;
   logic r_last;
 
+  logic [MISS_ENTRIES-1:0] r_sel;
+  logic                    r_read_err;
+  logic                    r_beat;
+  logic                    r_fill;
+  fptr_t                   r_fptr;
+  logic                    r_forward;
+  slot_t                   r_slot;
+  id_t                     r_id;
+
+  // The entry fields are selected one-hot, because MISS_ENTRIES is not a
+  // power of two and an indexed read could pass the end of the arrays
+  always_comb begin
+    r_sel      = MISS_ENTRIES'(1) << i_r_ent;
+    r_read_err = 1'b0;
+    r_beat     = 1'b0;
+    r_fill     = 1'b0;
+    r_fptr     = '0;
+    r_forward  = 1'b0;
+    r_slot     = '0;
+    r_id       = '0;
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      if (r_sel[e]) begin
+        r_read_err |= i_read_err[e];
+        r_beat     |= i_beat[e];
+        r_fill     |= i_fill[e];
+        r_fptr     |= i_fptr[e];
+        r_forward  |= i_forward[e];
+        r_slot     |= i_slot[e];
+        r_id       |= i_id[e];
+      end
+    end
+  end
+
   assign r_take    = i_r_valid && i_rbeat_ready;
-  assign r_err_any = i_r_err || i_read_err[i_r_ent];
-  assign r_last    = r_take && i_beat[i_r_ent];
+  assign r_err_any = i_r_err || r_read_err;
+  assign r_last    = r_take && r_beat;
 
   always_comb begin
     o_rbeat_valid   = i_r_valid;
     o_rbeat         = '0;
     o_rbeat.trk     = i_r_trk;
-    o_rbeat.beat    = i_beat[i_r_ent];
+    o_rbeat.beat    = r_beat;
     o_rbeat.data    = i_r_data;
     o_rbeat.err     = r_err_any;
-    o_rbeat.fill    = i_fill[i_r_ent] && !r_err_any;
-    o_rbeat.fptr    = i_fptr[i_r_ent];
-    o_rbeat.forward = i_forward[i_r_ent];
-    o_rbeat.slot    = i_slot[i_r_ent];
-    o_rbeat.id      = i_id[i_r_ent];
+    o_rbeat.fill    = r_fill && !r_err_any;
+    o_rbeat.fptr    = r_fptr;
+    o_rbeat.forward = r_forward;
+    o_rbeat.slot    = r_slot;
+    o_rbeat.id      = r_id;
   end
 
   assign o_r_take = r_take;
