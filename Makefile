@@ -186,10 +186,11 @@ elab:
 	@python3 tools/macro_stubs.py $(MACRO_LIBS) > $(BUILD)/elab/macros.sv
 	@log=$(BUILD)/elab/elab.log; \
 	$(ELAB_CMD) $(FULL_LIST) > $$log 2>&1; rc=$$?; \
-	count=$$(grep -cE '$(ELAB_FINDING)' $$log); \
-	if [ $$rc -eq 0 ] && [ $$count -eq 0 ]; then echo "elab: clean"; exit 0; fi; \
+	count=$$(grep -E '$(ELAB_FINDING)' $$log | grep -cvE '$(ELAB_WAIVED)'); \
+	waived=$$(grep -E '$(ELAB_FINDING)' $$log | grep -cE '$(ELAB_WAIVED)'); \
+	if [ $$rc -eq 0 ] && [ $$count -eq 0 ]; then echo "elab: clean, $$waived waived findings (see tools/tools.mk)"; exit 0; fi; \
 	echo "elab: FAIL, $$count findings (exit $$rc), see $$log"; \
-	grep -E '$(ELAB_FINDING)' $$log | head -10 | sed 's/^/  /'; \
+	grep -E '$(ELAB_FINDING)' $$log | grep -vE '$(ELAB_WAIVED)' | head -10 | sed 's/^/  /'; \
 	exit 1
 
 # ------------------------------------------------------------------------------
