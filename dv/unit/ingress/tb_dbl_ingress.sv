@@ -48,7 +48,7 @@ module tb;
   logic                                replay_valid;
   logic                                replay_ready;
   slot_t                               replay_slot;
-  trk_t                                replay_trk;
+  ent_t                                replay_trk;
   logic      [           1:0]          replay_gen;
   logic                                replay_err;
   logic                                adm_valid;
@@ -247,7 +247,7 @@ module tb;
   // Replays to offer, and replays taken by the port but not yet admitted
   typedef struct packed {
     slot_t      slot;
-    trk_t       trk;
+    ent_t       ent;
     logic [1:0] gen;
     logic       err;
   } replay_t;
@@ -368,7 +368,7 @@ module tb;
       replay_cur   = replay_q.pop_front();
       replay_valid = 1'b1;
       replay_slot  = replay_cur.slot;
-      replay_trk   = replay_cur.trk;
+      replay_trk   = replay_cur.ent;
       replay_gen   = replay_cur.gen;
       replay_err   = replay_cur.err;
     end
@@ -483,11 +483,11 @@ module tb;
       check(at >= 0, "replay admitted after its handshake");
       if (at < 0) return;
       check(
-          adm_req.trk == replay_pend[at].trk && adm_req.gen == replay_pend[at].gen &&
+          adm_req.ent == replay_pend[at].ent && adm_req.gen == replay_pend[at].gen &&
             adm_req.err == replay_pend[at].err,
           "replay fields from the replay port");
       for (int i = 0; i < at; i++) begin
-        check(replay_pend[i].trk != adm_req.trk, $sformatf(
+        check(replay_pend[i].ent != adm_req.ent, $sformatf(
               "replay of slot %0d overtakes an older replay of its entry", adm_req.slot));
       end
       replay_order.push_back(int'(adm_req.slot));
@@ -508,7 +508,7 @@ module tb;
         $sformatf("fields of id %0d", id));
     check(adm_req.malformed == by_id[id].malformed, $sformatf("malformed flag of id %0d", id));
     check(adm_req.full == by_id[id].full, $sformatf("full flag of id %0d", id));
-    check(!adm_req.replay && adm_req.trk == '0 && adm_req.gen == '0 && !adm_req.err,
+    check(!adm_req.replay && adm_req.ent == '0 && adm_req.gen == '0 && !adm_req.err,
           "new request carries no replay fields");
     check(id_of_slot[adm_req.slot] < 0, "slot of an admitted request is unique");
     for (int o = 0; o < 256; o++) begin
@@ -903,7 +903,7 @@ module tb;
   function automatic replay_t mk_replay(int id, int trk);
     replay_t r;
     r.slot = by_id[id].slot;
-    r.trk  = trk_t'(trk);
+    r.ent  = ent_t'(trk);
     r.gen  = 2'($urandom());
     r.err  = 1'($urandom());
     return r;

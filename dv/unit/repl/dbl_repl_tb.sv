@@ -38,8 +38,8 @@ module dbl_repl_tb;
   bitmap_t   [PARTITIONS-1:0] part_bitmap;
   key_t                       gen_key;
   logic                       gen_reseed;
-  logic      [  TRACKERS-1:0] lock_valid;
-  fptr_t     [  TRACKERS-1:0] lock_fptr;
+  logic      [MISS_ENTRIES-1:0] lock_valid;
+  fptr_t     [MISS_ENTRIES-1:0] lock_fptr;
   logic                       rcmd_valid;
   logic                       rcmd_ready;
   rcmd_t                      rcmd;
@@ -58,7 +58,7 @@ module dbl_repl_tb;
   wbb_t                       wbb_alloc_idx;
   addr_t                      wbb_alloc_addr;
   logic                       wbb_alloc_owned;
-  trk_t                       wbb_alloc_trk;
+  ent_t                       wbb_alloc_trk;
   logic                       dcmd_valid;
   logic                       dcmd_ready;
   dcmd_t                      dcmd;
@@ -176,7 +176,7 @@ module dbl_repl_tb;
   typedef struct {
     addr_t addr;
     bit    owned;
-    trk_t  trk;
+    ent_t  ent;
   } exp_alloc_t;
 
   typedef struct {
@@ -295,7 +295,7 @@ module dbl_repl_tb;
           if (old.dirty) begin
             op = '{read: 1'b1, loc: old.rptr, wdata: '0, retire: 1'b0};
             exp_ops.push_back(op);
-            exp_allocs.push_back('{addr: model_addr[entry], owned: 1'b0, trk: '0});
+            exp_allocs.push_back('{addr: model_addr[entry], owned: 1'b0, ent: '0});
             allocs_expected++;
             data      = '0;
             data.kind = DC_VICTIM;
@@ -336,7 +336,7 @@ module dbl_repl_tb;
       end
       RC_INVALIDATE: begin
         if (old.valid && old.dirty) begin
-          exp_allocs.push_back('{addr: command.addr, owned: 1'b1, trk: command.trk});
+          exp_allocs.push_back('{addr: command.addr, owned: 1'b1, ent: command.ent});
           allocs_expected++;
           data      = '0;
           data.kind = DC_VICTIM;
@@ -419,7 +419,7 @@ module dbl_repl_tb;
     command       = '0;
     command.kind  = RC_INSTALL;
     command.seq   = next_seq;
-    command.trk   = trk_t'($urandom);
+    command.ent   = ent_t'($urandom);
     command.fptr  = entry;
     command.rptr  = pick_loc(model_meta[entry]);
     command.addr  = addr_t'({$urandom, $urandom});
@@ -458,7 +458,7 @@ module dbl_repl_tb;
       command.kind = RC_INVALIDATE;
       command.seq  = next_seq;
       command.addr = model_addr[entry];
-      command.trk  = trk_t'($urandom);
+      command.ent  = ent_t'($urandom);
       command.op   = OP_CLEAN_INV;
     end
     return 1'b1;
@@ -587,7 +587,7 @@ module dbl_repl_tb;
         end else begin
           alloc_want = exp_allocs.pop_front();
           if (wbb_alloc_addr != alloc_want.addr || wbb_alloc_owned != alloc_want.owned
-              || (alloc_want.owned && wbb_alloc_trk != alloc_want.trk)) begin
+              || (alloc_want.owned && wbb_alloc_trk != alloc_want.ent)) begin
             fail($sformatf(
                  "WBB allocation %h %0b %0d, expected %h %0b %0d",
                  wbb_alloc_addr,
@@ -595,7 +595,7 @@ module dbl_repl_tb;
                  wbb_alloc_trk,
                  alloc_want.addr,
                  alloc_want.owned,
-                 alloc_want.trk
+                 alloc_want.ent
                  ));
           end
         end
@@ -805,7 +805,7 @@ module dbl_repl_tb;
 
         // Locks: random, sometimes the drawn entry, sometimes one bit away
         locked = 1'b0;
-        for (int t = 0; t < TRACKERS; t++) begin
+        for (int t = 0; t < MISS_ENTRIES; t++) begin
           lock_valid[t] = 1'($urandom_range(0, 1));
           lock_fptr[t]  = fptr_t'($urandom);
           unique case ($urandom_range(
@@ -1041,7 +1041,7 @@ module dbl_repl_tb;
           command.fptr = entry;
           command.rptr = model_meta[entry].rptr;
           command.addr = model_addr[entry];
-          command.trk  = trk_t'($urandom);
+          command.ent  = ent_t'($urandom);
           command.seq  = next_seq;
           send_stream(command);
           send_stream(make_install(entry, 1'b1, 1'b1));

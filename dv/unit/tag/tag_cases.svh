@@ -167,7 +167,7 @@ task automatic p2_run(input int gap, input int answer, input bit late);
     begin
       int cycles;
       case_wait_dec(1);
-      if (seen_dec.size() != 0) x_trk = seen_dec[0].trk;
+      if (seen_dec.size() != 0) x_trk = seen_dec[0].ent;
       pair_steps(answer);
       cycles = 0;
       while (engine_q.size() == 0 && cycles < TIMEOUT) begin
@@ -197,7 +197,7 @@ task automatic p2_run(input int gap, input int answer, input bit late);
   pair_settle();
   found = 1'b0;
   foreach (seen_dec[i])
-    if (seen_dec[i].slot == z.slot && seen_dec[i].kind == DEC_MERGE && seen_dec[i].trk == x_trk)
+    if (seen_dec[i].slot == z.slot && seen_dec[i].kind == DEC_MERGE && seen_dec[i].ent == x_trk)
       found = 1'b1;
   foreach (seen_dcmd[i])
     if (seen_dcmd[i].slot == z.slot && seen_dcmd[i].kind == DC_READ &&
@@ -212,7 +212,7 @@ task automatic p2_run(input int gap, input int answer, input bit late);
       case_reach[2]++;
   end
   case_finish(label);
-  stub_trackers = TRACKERS;
+  stub_trackers = MISS_ENTRIES;
 endtask
 
 // -----------------------------------------------------------------------------

@@ -40,7 +40,7 @@ localparam int LAY_HOLE = 2;
 typedef struct packed {
   int        cycle;
   logic      trk_retire;
-  trk_t      trk;
+  ent_t      trk;
   maint_op_t op0;
   maint_op_t op1;
   logic      retire;
@@ -53,10 +53,10 @@ typedef struct packed {
   int                  accepted;
   int                  entered;
   int                  decided;
-  logic [TRACKERS-1:0] seen;
-  logic [TRACKERS-1:0] held;
-  logic [TRACKERS-1:0] flagged;
-  logic [TRACKERS-1:0] own;
+  logic [MISS_ENTRIES-1:0] seen;
+  logic [MISS_ENTRIES-1:0] held;
+  logic [MISS_ENTRIES-1:0] flagged;
+  logic [MISS_ENTRIES-1:0] own;
   logic                unpinned;
 } pair_op_t;
 
@@ -66,11 +66,11 @@ class pair_state;
   tag_t        tags     [   SKEWS] [WAYS];
   pend_t       pend     [       $];
   seq_t        seq;
-  bit          active   [TRACKERS];
-  addr_t       addr     [TRACKERS];
-  logic  [1:0] gen      [TRACKERS];
-  bit          holds    [TRACKERS];
-  fptr_t       hold     [TRACKERS];
+  bit          active   [MISS_ENTRIES];
+  addr_t       addr     [MISS_ENTRIES];
+  logic  [1:0] gen      [MISS_ENTRIES];
+  bit          holds    [MISS_ENTRIES];
+  fptr_t       hold     [MISS_ENTRIES];
   int          draw_pos;
   bit          bad;
 
@@ -102,10 +102,10 @@ int                         pair_cycle = 0;
 pair_event_t                pair_events              [$];
 int                         pair_accept              [$];
 int                         pair_counts              [6];
-logic        [TRACKERS-1:0] pair_match_prev;
-logic        [TRACKERS-1:0] pair_retire_req = '0;
+logic        [MISS_ENTRIES-1:0] pair_match_prev;
+logic        [MISS_ENTRIES-1:0] pair_retire_req = '0;
 pair_op_t                   pair_ops                 [$];
-logic        [TRACKERS-1:0] pair_extra_pins;
+logic        [MISS_ENTRIES-1:0] pair_extra_pins;
 req_t                       pair_list                [$];
 draw_t                      pair_draws               [$];
 int                         pair_pin_errors;
@@ -137,14 +137,14 @@ pair_state                  ref_snapshot_saved;
 // Monitor: accepts, maintenance, events, retirement and pins
 // -----------------------------------------------------------------------------
 
-function automatic logic [TRACKERS-1:0] pair_search_match();
-  logic [TRACKERS-1:0] m;
+function automatic logic [MISS_ENTRIES-1:0] pair_search_match();
+  logic [MISS_ENTRIES-1:0] m;
   m = '0;
   if (!search_valid) return m;
-  for (int t = 0; t < TRACKERS; t++) begin
+  for (int t = 0; t < MISS_ENTRIES; t++) begin
     bit active;
-    active = trk_active[t] || (dec_valid && dec_creates(dec) && dec.trk == trk_t'(t));
-    if (active && trk_addr_of(t) == search_addr && !(search_replay && search_trk == trk_t'(t)))
+    active = trk_active[t] || (dec_valid && dec_creates(dec) && dec.ent == ent_t'(t));
+    if (active && trk_addr_of(t) == search_addr && !(search_replay && search_trk == ent_t'(t)))
       m[t] = 1'b1;
   end
   return m;
@@ -160,7 +160,7 @@ task automatic pair_error(input string msg);
 endtask
 
 always @(posedge clk) begin
-  logic        [TRACKERS-1:0] match_now;
+  logic        [MISS_ENTRIES-1:0] match_now;
   pair_event_t                ev;
   pair_cycle++;
   match_now = pair_search_match();
@@ -209,8 +209,8 @@ always @(posedge clk) begin
       pair_ops[decision].held    = pair_match_prev;
       pair_ops[decision].own     = '0;
       if (dec_valid && dec_creates(dec) && dec.addr == pair_ops[decision].addr) begin
-        if (pair_ops[decision].replay) pair_ops[decision].own[dec.trk] = 1'b1;
-        else pair_ops[decision].held[dec.trk] = 1'b1;
+        if (pair_ops[decision].replay) pair_ops[decision].own[dec.ent] = 1'b1;
+        else pair_ops[decision].held[dec.ent] = 1'b1;
       end
     end
     if (search_valid) begin
@@ -235,19 +235,19 @@ always @(posedge clk) begin
     if (events.stash) pair_counts[5]++;
 
     // Every merge names an active tracker of its own address
-    if (dec_valid && dec.kind == DEC_MERGE && !trk_active[dec.trk])
-      pair_error($sformatf("merge into tracker %0d after its retirement", dec.trk));
-    else if (dec_valid && dec.kind == DEC_MERGE && trk_addr[dec.trk] != dec.addr)
-      pair_error($sformatf("merge of %0h into tracker %0d, which holds %0h", dec.addr, dec.trk,
-                           trk_addr[dec.trk]));
+    if (dec_valid && dec.kind == DEC_MERGE && !trk_active[dec.ent])
+      pair_error($sformatf("merge into tracker %0d after its retirement", dec.ent));
+    else if (dec_valid && dec.kind == DEC_MERGE && trk_addr[dec.ent] != dec.addr)
+      pair_error($sformatf("merge of %0h into tracker %0d, which holds %0h", dec.addr, dec.ent,
+                           trk_addr[dec.ent]));
 
     // A tracker that the search of an undecided operation matched, or that was forwarded to
     // it, must not meet the retirement rule before that operation's decision is presented.
     foreach (pair_ops[i]) begin
-      logic [TRACKERS-1:0] kept;
+      logic [MISS_ENTRIES-1:0] kept;
       if (pair_ops[i].decided >= 0) continue;
       kept = pair_ops[i].seen | pair_ops[i].held;
-      for (int t = 0; t < TRACKERS; t++) begin
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
         if (kept[t] && trk_active[t] && !pair_match_prev[t] && !match_now[t] && search_pin[t])
           pair_pin_acted++;
         if (kept[t] && !pair_ops[i].flagged[t] && trk_active[t] && !pair_match_prev[t] &&
@@ -271,8 +271,8 @@ always @(posedge clk) begin
     // also pin a tracker of its address allocated as it moved on, which is its own and cannot
     // retire under it.
     if (pair_pin_check) begin
-      logic [TRACKERS-1:0] need;
-      logic [TRACKERS-1:0] allow;
+      logic [MISS_ENTRIES-1:0] need;
+      logic [MISS_ENTRIES-1:0] allow;
       need  = '0;
       allow = '0;
       foreach (pair_ops[i]) begin
@@ -304,7 +304,7 @@ always @(posedge clk) begin
   end
 
   // Retirement at the end of this cycle, by the rule of the tracker search
-  for (int t = 0; t < TRACKERS; t++) begin
+  for (int t = 0; t < MISS_ENTRIES; t++) begin
     if (pair_retire_req[t] && trk_active[t] && !pair_match_prev[t] && !match_now[t] &&
         !search_pin[t]) begin
       pair_retire_req[t] = 1'b0;
@@ -312,7 +312,7 @@ always @(posedge clk) begin
       ev            = '0;
       ev.cycle      = pair_cycle;
       ev.trk_retire = 1'b1;
-      ev.trk        = trk_t'(t);
+      ev.ent        = ent_t'(t);
       pair_events.push_back(ev);
     end
   end
@@ -327,7 +327,7 @@ always @(posedge clk) begin
   // The first operation's tracker is asked to retire once it is allocated
   if (pair_retire_armed && dec_valid && dec.kind == DEC_ALLOC && dec.addr == pair_a.addr) begin
     pair_retire_armed        = 1'b0;
-    pair_retire_req[dec.trk] = 1'b1;
+    pair_retire_req[dec.ent] = 1'b1;
   end
 end
 
@@ -351,7 +351,7 @@ function automatic bit ref_claimed(input pair_state st, input int s, input int w
 endfunction
 
 function automatic bit ref_held(input pair_state st, input fptr_t f);
-  for (int t = 0; t < TRACKERS; t++)
+  for (int t = 0; t < MISS_ENTRIES; t++)
   if (st.active[t] && st.holds[t] && st.hold[t] == f) return 1'b1;
   return 1'b0;
 endfunction
@@ -365,7 +365,7 @@ function automatic expect_t ref_decide(input pair_state st, input req_t r);
   int      count     [SKEWS];
   int      first     [SKEWS];
   bit      match;
-  trk_t    match_trk;
+  ent_t    match_trk;
   bit      creates;
   bit      install;
   bit      uncached;
@@ -387,14 +387,14 @@ function automatic expect_t ref_decide(input pair_state st, input req_t r);
   loc       = '0;
 
   // Trackers
-  for (int t = 0; t < TRACKERS; t++) begin
-    if (st.active[t] && st.addr[t] == r.addr && !(r.replay && r.trk == trk_t'(t))) begin
+  for (int t = 0; t < MISS_ENTRIES; t++) begin
+    if (st.active[t] && st.addr[t] == r.addr && !(r.replay && r.ent == ent_t'(t))) begin
       match     = 1'b1;
-      match_trk = trk_t'(t);
+      match_trk = ent_t'(t);
     end
   end
   owner = -1;
-  if (r.replay) owner = int'(r.trk);
+  if (r.replay) owner = int'(r.ent);
   else for (int t = stub_trackers - 1; t >= 0; t--) if (!st.active[t]) owner = t;
 
   // Tags of both sets
@@ -423,12 +423,12 @@ function automatic expect_t ref_decide(input pair_state st, input req_t r);
   e.dec.id       = r.id;
   e.dec.part     = r.part;
   e.dec.full     = r.full;
-  e.dec.trk      = r.trk;
+  e.dec.ent      = r.ent;
   e.dec.seq      = st.seq;
   e.dcmd.slot    = r.slot;
   e.dcmd.id      = r.id;
   e.dcmd.op      = r.op;
-  e.rcmd.trk     = trk_t'(owner);
+  e.rcmd.ent     = ent_t'(owner);
   e.rcmd.addr    = r.addr;
   e.rcmd.dom     = r.dom;
   e.rcmd.slot    = r.slot;
@@ -437,7 +437,7 @@ function automatic expect_t ref_decide(input pair_state st, input req_t r);
   e.rcmd.seq     = st.seq;
   e.events.stash = !r.replay && !r.malformed && r.op == OP_STASH;
 
-  if (r.replay && st.gen[r.trk] != r.gen) begin
+  if (r.replay && st.gen[r.ent] != r.gen) begin
     e.dec_valid = 1'b1;
     e.dec.kind  = DEC_REPLAY_SQUASH;
   end else if (r.replay && r.err) begin
@@ -449,7 +449,7 @@ function automatic expect_t ref_decide(input pair_state st, input req_t r);
   end else if (!r.replay && match) begin
     e.dec_valid   = 1'b1;
     e.dec.kind    = DEC_MERGE;
-    e.dec.trk     = match_trk;
+    e.dec.ent     = match_trk;
     e.events.miss = !r.malformed;
   end else if (r.malformed) begin
     e.dcmd_valid  = 1'b1;
@@ -543,7 +543,7 @@ function automatic expect_t ref_decide(input pair_state st, input req_t r);
   if (creates) begin
     e.dec_valid = 1'b1;
     e.dec.kind  = r.replay ? DEC_REPLAY_PRIMARY : DEC_ALLOC;
-    e.dec.trk   = trk_t'(owner);
+    e.dec.ent   = ent_t'(owner);
     if (owner >= 0) begin
       st.active[owner] = 1'b1;
       st.addr[owner]   = r.addr;
@@ -569,8 +569,8 @@ endfunction
 function automatic void ref_apply(input pair_state st, input pair_event_t ev);
   maint_op_t ops[2];
   if (ev.trk_retire) begin
-    if (!st.active[ev.trk]) st.bad = 1'b1;
-    st.active[ev.trk] = 1'b0;
+    if (!st.active[ev.ent]) st.bad = 1'b1;
+    st.active[ev.ent] = 1'b0;
     return;
   end
   ops[0] = ev.op0;
@@ -595,7 +595,7 @@ function automatic pair_state ref_snapshot();
   for (int w = 0; w < WAYS; w++) st.tags[s][w] = model_tag[s][st.sets[s]][w];
   st.pend = model_pend;
   st.seq  = model_seq;
-  for (int t = 0; t < TRACKERS; t++) begin
+  for (int t = 0; t < MISS_ENTRIES; t++) begin
     st.active[t] = trk_active[t];
     st.addr[t]   = trk_addr[t];
     st.gen[t]    = trk_gen[t];
@@ -697,7 +697,7 @@ function automatic string req_text(input req_t r);
   string s;
   s = $sformatf("%s addr %0h dom %0d", r.op.name(), r.addr, r.dom);
   if (r.op != OP_READ && r.op != OP_CLEAN_INV) s = {s, r.full ? " full" : " partial"};
-  if (r.replay) s = {s, $sformatf(" replay trk %0d gen %0d", r.trk, r.gen)};
+  if (r.replay) s = {s, $sformatf(" replay trk %0d gen %0d", r.ent, r.gen)};
   return s;
 endfunction
 
@@ -709,7 +709,7 @@ function automatic string event_text();
     int          writes;
     ev     = pair_events[i];
     writes = int'(ev.op0.valid && ev.op0.write) + int'(ev.op1.valid && ev.op1.write);
-    if (ev.trk_retire) s = {s, $sformatf(" [cycle %0d: tracker %0d retires]", ev.cycle, ev.trk)};
+    if (ev.trk_retire) s = {s, $sformatf(" [cycle %0d: tracker %0d retires]", ev.cycle, ev.ent)};
     else
       s = {s, $sformatf(" [cycle %0d: %0d tag writes, retire %0b]", ev.cycle, writes, ev.retire)};
   end
@@ -720,7 +720,7 @@ function automatic string dec_text(input dec_t d);
   return $sformatf(
       "%s trk %0d slot %0d hit %0b install %0b uncached %0b fptr %0d seq %0d",
       d.kind.name(),
-      d.trk,
+      d.ent,
       d.slot,
       d.hit,
       d.install,
@@ -738,7 +738,7 @@ function automatic string rcmd_text(input rcmd_t c);
       c.rptr.skew,
       c.rptr.set,
       c.rptr.way,
-      c.trk,
+      c.ent,
       c.slot,
       c.seq,
       c.write
@@ -952,7 +952,7 @@ function automatic req_t pair_replay(input req_t r, input int trk);
   req_t p;
   p        = r;
   p.replay = 1'b1;
-  p.trk    = trk_t'(trk);
+  p.ent    = ent_t'(trk);
   p.gen    = trk_gen[trk];
   return p;
 endfunction
@@ -1319,7 +1319,7 @@ task automatic pair_run(input string name, input int spacing, input int bp, inpu
     if (engine_q.size() == 0) pair_error($sformatf("%s: no install command to write", label));
     else engine_one();
     if (pair_retire_a && seen_dec.size() != 0) begin
-      pair_retire_req[seen_dec[0].trk] = 1'b1;
+      pair_retire_req[seen_dec[0].ent] = 1'b1;
       cycles = 0;
       while (pair_retire_req != '0 && cycles < TIMEOUT) begin
         step();

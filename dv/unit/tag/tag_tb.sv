@@ -58,7 +58,7 @@ module tag_tb;
   logic                 search_valid;
   addr_t                search_addr;
   logic                 search_replay;
-  trk_t                 search_trk;
+  ent_t                 search_trk;
   logic    [      1:0]  search_gen;
   search_t              search_r;
 
@@ -75,10 +75,10 @@ module tag_tb;
   fptr_t                draw_next_fptr;
   logic                 draw_next_tie;
   logic                 draw_next_locked;
-  logic [ TRACKERS-1:0] search_pin;
+  logic [ MISS_ENTRIES-1:0] search_pin;
 
   logic                 alloc_ok;
-  trk_t                 alloc_trk;
+  ent_t                 alloc_trk;
 
   logic                 dec_valid;
   dec_t                 dec;
@@ -177,8 +177,8 @@ module tag_tb;
   // every conflict is served uncached, except in the region cases.
   logic [1:0]                reloc_attempts;
   bitmap_t [PARTITIONS-1:0]  part_bitmap;
-  logic [TRACKERS-1:0]       lock_valid;
-  fptr_t [TRACKERS-1:0]      lock_fptr;
+  logic [MISS_ENTRIES-1:0]       lock_valid;
+  fptr_t [MISS_ENTRIES-1:0]      lock_fptr;
   logic [15:0]               draw_scale;
   logic                      reloc_idx_valid;
   logic                      reloc_idx_skew;
@@ -225,14 +225,14 @@ module tag_tb;
   // ---------------------------------------------------------------------------
 
   // The search result reflects every decision presented up to the searching cycle
-  logic  [TRACKERS-1:0] trk_active;
-  addr_t                trk_addr     [TRACKERS];
-  logic  [         1:0] trk_gen      [TRACKERS];
-  logic  [TRACKERS-1:0] trk_holds;
-  fptr_t                trk_hold     [TRACKERS];
+  logic  [MISS_ENTRIES-1:0] trk_active;
+  addr_t                trk_addr     [MISS_ENTRIES];
+  logic  [         1:0] trk_gen      [MISS_ENTRIES];
+  logic  [MISS_ENTRIES-1:0] trk_holds;
+  fptr_t                trk_hold     [MISS_ENTRIES];
   bit                   stub_alloc_off;
   bit                   stub_lock_on;
-  int                   stub_trackers = TRACKERS;
+  int                   stub_trackers = MISS_ENTRIES;
 
   function automatic bit dec_creates(input dec_t d);
     return d.kind == DEC_ALLOC || d.kind == DEC_REPLAY_PRIMARY;
@@ -242,42 +242,42 @@ module tag_tb;
     search_t result;
     result = '0;
     if (search_valid) begin
-      for (int t = 0; t < TRACKERS; t++) begin
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
         bit   active;
         logic [1:0] gen;
         active = trk_active[t];
         gen    = trk_gen[t];
-        if (dec_valid && dec_creates(dec) && dec.trk == trk_t'(t)) begin
+        if (dec_valid && dec_creates(dec) && dec.ent == ent_t'(t)) begin
           active = 1'b1;
           if (dec.kind == DEC_REPLAY_PRIMARY) gen = gen + 1'b1;
         end
-        if (active && trk_addr_of(t) == search_addr && !(search_replay && search_trk == trk_t'(t)))
+        if (active && trk_addr_of(t) == search_addr && !(search_replay && search_trk == ent_t'(t)))
         begin
           result.match = 1'b1;
-          result.trk   = trk_t'(t);
+          result.ent   = ent_t'(t);
         end
-        if (search_replay && search_trk == trk_t'(t) && gen != search_gen) result.squash = 1'b1;
+        if (search_replay && search_trk == ent_t'(t) && gen != search_gen) result.squash = 1'b1;
       end
     end
     search_r <= result;
     if (dec_valid && dec_creates(dec)) begin
-      trk_active[dec.trk] <= 1'b1;
-      trk_addr[dec.trk]   <= dec.addr;
-      trk_holds[dec.trk]  <= dec.install || dec.hit;
-      trk_hold[dec.trk]   <= dec.fptr;
-      if (dec.kind == DEC_REPLAY_PRIMARY) trk_gen[dec.trk] <= trk_gen[dec.trk] + 1'b1;
+      trk_active[dec.ent] <= 1'b1;
+      trk_addr[dec.ent]   <= dec.addr;
+      trk_holds[dec.ent]  <= dec.install || dec.hit;
+      trk_hold[dec.ent]   <= dec.fptr;
+      if (dec.kind == DEC_REPLAY_PRIMARY) trk_gen[dec.ent] <= trk_gen[dec.ent] + 1'b1;
     end
   end
 
   // Address of a tracker including the decision presented this cycle
   function automatic addr_t trk_addr_of(input int t);
-    if (dec_valid && dec_creates(dec) && dec.trk == trk_t'(t)) return dec.addr;
+    if (dec_valid && dec_creates(dec) && dec.ent == ent_t'(t)) return dec.addr;
     return trk_addr[t];
   endfunction
 
   function automatic int lowest_free();
     for (int t = 0; t < stub_trackers; t++) begin
-      if (!trk_active[t] && !(dec_valid && dec_creates(dec) && dec.trk == trk_t'(t))) return t;
+      if (!trk_active[t] && !(dec_valid && dec_creates(dec) && dec.ent == ent_t'(t))) return t;
     end
     return -1;
   endfunction
@@ -286,7 +286,7 @@ module tag_tb;
     int t;
     t         = lowest_free();
     alloc_ok  = (t >= 0) && !stub_alloc_off;
-    alloc_trk = (t >= 0) ? trk_t'(t) : '0;
+    alloc_trk = (t >= 0) ? ent_t'(t) : '0;
   end
 
   task automatic free_trackers();
@@ -319,8 +319,8 @@ module tag_tb;
     draw_locked      = draw_mem[draw_rd%DRAW_RING].locked;
     draw_next_locked = draw_mem[(draw_rd+1)%DRAW_RING].locked;
     if (stub_lock_on) begin
-      for (int t = 0; t < TRACKERS; t++) begin
-        if (dec_valid && dec_creates(dec) && dec.trk == trk_t'(t)) begin
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
+        if (dec_valid && dec_creates(dec) && dec.ent == ent_t'(t)) begin
           if (dec.install || dec.hit) begin
             if (dec.fptr == draw_fptr) draw_locked = 1'b1;
             if (dec.fptr == draw_next_fptr) draw_next_locked = 1'b1;
@@ -443,14 +443,14 @@ module tag_tb;
     int      count     [SKEWS];
     int      first     [SKEWS];
     bit      match;
-    trk_t    match_trk;
+    ent_t    match_trk;
     bit      squash;
     bit      creates;
     bit      install;
     bit      uncached;
     fptr_t   fptr;
     rptr_t   loc;
-    trk_t    owner;
+    ent_t    owner;
     int      pick;
 
     sets[0]   = s0;
@@ -468,13 +468,13 @@ module tag_tb;
     loc       = '0;
 
     // Tracker search
-    for (int t = 0; t < TRACKERS; t++) begin
-      if (trk_active[t] && trk_addr[t] == r.addr && !(r.replay && r.trk == trk_t'(t))) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      if (trk_active[t] && trk_addr[t] == r.addr && !(r.replay && r.ent == ent_t'(t))) begin
         match     = 1'b1;
-        match_trk = trk_t'(t);
+        match_trk = ent_t'(t);
       end
     end
-    if (r.replay && trk_gen[r.trk] != r.gen) squash = 1'b1;
+    if (r.replay && trk_gen[r.ent] != r.gen) squash = 1'b1;
 
     // Tag match and invalid counts
     for (int s = 0; s < SKEWS; s++) begin
@@ -495,7 +495,7 @@ module tag_tb;
       end
     end
 
-    owner            = r.replay ? r.trk : trk_t'(lowest_free());
+    owner            = r.replay ? r.ent : ent_t'(lowest_free());
     e.dec.slot       = r.slot;
     e.dec.op         = r.op;
     e.dec.addr       = r.addr;
@@ -503,12 +503,12 @@ module tag_tb;
     e.dec.id         = r.id;
     e.dec.part       = r.part;
     e.dec.full       = r.full;
-    e.dec.trk        = r.trk;
+    e.dec.ent        = r.ent;
     e.dec.seq        = model_seq;
     e.dcmd.slot      = r.slot;
     e.dcmd.id        = r.id;
     e.dcmd.op        = r.op;
-    e.rcmd.trk       = owner;
+    e.rcmd.ent       = owner;
     e.rcmd.addr      = r.addr;
     e.rcmd.dom       = r.dom;
     e.rcmd.slot      = r.slot;
@@ -530,7 +530,7 @@ module tag_tb;
     end else if (!r.replay && match) begin
       e.dec_valid = 1'b1;
       e.dec.kind  = DEC_MERGE;
-      e.dec.trk   = match_trk;
+      e.dec.ent   = match_trk;
       e.credit    = 1'b1;
       e.events.miss = !r.malformed;
     end else if (r.malformed) begin
@@ -621,7 +621,7 @@ module tag_tb;
     if (creates) begin
       e.dec_valid = 1'b1;
       e.dec.kind  = r.replay ? DEC_REPLAY_PRIMARY : DEC_ALLOC;
-      e.dec.trk   = owner;
+      e.dec.ent   = owner;
     end else if (r.replay && !e.dec_valid) begin
       e.dec_valid = 1'b1;
       e.dec.kind  = DEC_REPLAY_DONE;
@@ -951,7 +951,7 @@ module tag_tb;
     engine_q.delete();
     model_pend.delete();
     trk_active = '0;
-    for (int t = 0; t < TRACKERS; t++) trk_gen[t] = '0;
+    for (int t = 0; t < MISS_ENTRIES; t++) trk_gen[t] = '0;
     model_seq = '0;
     for (int s = 0; s < SKEWS; s++)
     for (int set = 0; set < SETS; set++) for (int w = 0; w < WAYS; w++) model_tag[s][set][w] = '0;
@@ -1252,7 +1252,7 @@ module tag_tb;
   task automatic test_forwarding();
     req_t r0;
     req_t r1;
-    trk_t first_trk;
+    ent_t first_trk;
 
     // Same address, two domains, one cycle apart
     clear_seen();
@@ -1260,14 +1260,14 @@ module tag_tb;
     add_draw(901, 0, 0);
     r0 = make_req(OP_READ, 'hA000, 1);
     r1 = make_req(OP_READ, 'hA000, 2);
-    first_trk = trk_t'(lowest_free());
+    first_trk = ent_t'(lowest_free());
     offer(r0, 12, 13);
     offer(r1, 12, 13);
     settle();
     want(seen_dec.size() == 2, "two decisions");
     if (seen_dec.size() == 2) begin
       want(seen_dec[0].kind == DEC_ALLOC && seen_dec[0].install, "first allocates");
-      want(seen_dec[1].kind == DEC_MERGE && seen_dec[1].trk == first_trk, "second merges");
+      want(seen_dec[1].kind == DEC_MERGE && seen_dec[1].ent == first_trk, "second merges");
     end
     want(seen_credit.size() == 1 && takes == 1, "one credit and one draw");
     model_seq++;
@@ -1298,7 +1298,7 @@ module tag_tb;
     draw_empty    = 1'b1;
     r0            = make_req(OP_READ, 'hA200, 3);
     r0.replay     = 1'b1;
-    r0.trk        = 5;
+    r0.ent        = 5;
     r0.gen        = trk_gen[5];
     r1            = r0;
     r1.slot       = 9;
@@ -1309,7 +1309,7 @@ module tag_tb;
     want(seen_dec.size() == 2, "two replay decisions");
     if (seen_dec.size() == 2) begin
       want(seen_dec[0].kind == DEC_REPLAY_PRIMARY && seen_dec[0].uncached, "replay primary");
-      want(seen_dec[1].kind == DEC_REPLAY_SQUASH && seen_dec[1].trk == 5, "next replay squashed");
+      want(seen_dec[1].kind == DEC_REPLAY_SQUASH && seen_dec[1].ent == 5, "next replay squashed");
     end
     want(seen_credit.size() == 0, "replays return no credit");
     draw_empty = 1'b0;
@@ -1590,7 +1590,7 @@ module tag_tb;
     takes          = 0;
     draw_rd        = 0;
     draw_wr        = 0;
-    for (int t = 0; t < TRACKERS; t++) trk_addr[t] = '0;
+    for (int t = 0; t < MISS_ENTRIES; t++) trk_addr[t] = '0;
 
     do_reset();
     wait_clear();
