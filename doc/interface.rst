@@ -754,7 +754,7 @@ A read that may take a tracker and whose memory order allows it (section
 -----------------
 
 Each admitted request reserves room for all its response beats and keeps it
-until its last beat leaves the port. The slice holds ``2 * MISS_ENTRIES + 32``
+until its last beat leaves the port. The slice holds ``2 * MISS_ENTRIES + 16``
 beats of room. A request waits in its queue while its room is not available,
 so a slow response port stalls admission but never a request in flight.
 

@@ -44,8 +44,9 @@ package dbl_pkg;
   localparam int unsigned LINE_BEATS  = 2;
 
   // Response room in beats: two per miss entry plus the hits between the
-  // decision and the port
-  localparam int unsigned HIT_ROOM    = 32;
+  // decision and the port. The room stays at 96 beats, so that the 64 pool
+  // slots still hold a queue for every partition while the room is in use.
+  localparam int unsigned HIT_ROOM    = 16;
   localparam int unsigned RSP_ROOM    = 2 * MISS_ENTRIES + HIT_ROOM;
 
   // ---------------------------------------------------------------------------

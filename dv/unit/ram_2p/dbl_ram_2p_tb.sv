@@ -14,7 +14,7 @@ module dbl_ram_2p_tb;
   // Metadata banks, domain counts, hold, write-back and response buffers and
   // the request pool of the full, 128 KB and formal builds
   localparam int unsigned SIZES = 12;
-  localparam int unsigned DEPTHS[SIZES] = '{2048, 256, 32, 32, 64, 112, 128, 1, 4, 4, 44, 8};
+  localparam int unsigned DEPTHS[SIZES] = '{2048, 256, 32, 32, 64, 96, 128, 1, 4, 4, 28, 8};
   localparam int unsigned WIDTHS[SIZES] = '{72, 32, 257, 288, 288, 529, 56, 28, 257, 288, 526, 288};
 
   logic             clk;
