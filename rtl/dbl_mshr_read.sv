@@ -85,22 +85,18 @@ module dbl_mshr_read
   logic   [MISS_ENTRIES-1:0] older_nxt       [MISS_ENTRIES];
   logic   [MISS_ENTRIES-1:0] waiting_r;
   logic   [  PARTITIONS-1:0] quota_r;
-  logic   [  PARTITIONS-1:0] quota_self_r;
-  logic   [  PARTITIONS-1:0] quota_below_r;
-  logic   [  PARTITIONS-1:0] quota_above_r;
+  logic   [  PARTITIONS-1:0] quota_bind_r    [PARTITIONS];
   logic                      bind_r;
   part_t                     bind_part_r;
-  logic                      bind_below_r;
 
   // ---------------------------------------------------------------------------
   // Tracker quota
   // ---------------------------------------------------------------------------
 
   // The quota is registered from the counts of the previous cycle. A bind in
-  // that cycle is not in it yet, so three more versions are registered beside
-  // it: for the partition that bound, and for the others after a bind from
-  // below or above the binding partition's minimum. The bound partition picks
-  // among them. Frees in that cycle only loosen the quota.
+  // that cycle is not in it yet, so one more version is registered for a bind
+  // by each partition, and the bound partition selects it. Frees in that
+  // cycle only loosen the quota.
   //
   // A bind reaches the held counts one cycle late, from bind_part_r, to keep
   // the pick of the oldest entry off the count adders. held_eff adds it back.
@@ -112,6 +108,7 @@ module dbl_mshr_read
   logic   [  PARTITIONS-1:0] quota_self_nxt;
   logic   [  PARTITIONS-1:0] quota_below_nxt;
   logic   [  PARTITIONS-1:0] quota_above_nxt;
+  logic   [  PARTITIONS-1:0] quota_bind_nxt  [PARTITIONS];
   logic   [  PARTITIONS-1:0] quota;
 
   always_comb begin
@@ -140,11 +137,12 @@ module dbl_mshr_read
                         && (below_min[p] || (sum_t'(free_r) > reserve + sum_t'(1)));
     end
 
-    quota = quota_r;
-    if (bind_r) begin
-      quota = bind_below_r ? quota_below_r : quota_above_r;
-      quota[bind_part_r] = quota_self_r[bind_part_r];
+    for (int q = 0; q < PARTITIONS; q++) begin
+      quota_bind_nxt[q]    = below_min[q] ? quota_below_nxt : quota_above_nxt;
+      quota_bind_nxt[q][q] = quota_self_nxt[q];
     end
+
+    quota = bind_r ? quota_bind_r[bind_part_r] : quota_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -294,12 +292,11 @@ module dbl_mshr_read
       free_r        <= count_t'(TRACKERS);
       waiting_r     <= '0;
       quota_r       <= '0;
-      quota_self_r  <= '0;
-      quota_below_r <= '0;
-      quota_above_r <= '0;
+      for (int q = 0; q < PARTITIONS; q++) begin
+        quota_bind_r[q] <= '0;
+      end
       bind_r        <= 1'b0;
       bind_part_r   <= '0;
-      bind_below_r  <= 1'b0;
       ar_valid_r    <= 1'b0;
       o_rd_err      <= 1'b0;
       for (int e = 0; e < MISS_ENTRIES; e++) begin
@@ -311,12 +308,11 @@ module dbl_mshr_read
       free_r        <= free_nxt;
       waiting_r     <= i_ar_req & ~({MISS_ENTRIES{ar_load}} & (MISS_ENTRIES'(1) << ar_pick));
       quota_r       <= quota_nxt;
-      quota_self_r  <= quota_self_nxt;
-      quota_below_r <= quota_below_nxt;
-      quota_above_r <= quota_above_nxt;
+      for (int q = 0; q < PARTITIONS; q++) begin
+        quota_bind_r[q] <= quota_bind_nxt[q];
+      end
       bind_r        <= ar_load;
       bind_part_r   <= i_part[ar_pick];
-      bind_below_r  <= below_min[i_part[ar_pick]];
       o_rd_err      <= r_last && r_err_any;
       for (int e = 0; e < MISS_ENTRIES; e++) begin
         older_r[e] <= older_nxt[e];

@@ -40,7 +40,7 @@ localparam int LAY_HOLE = 2;
 typedef struct packed {
   int        cycle;
   logic      trk_retire;
-  ent_t      trk;
+  ent_t      ent;
   maint_op_t op0;
   maint_op_t op1;
   logic      retire;
