@@ -1203,6 +1203,11 @@ task test_reg_counters();
     serial(r);
     if (model.cnt_conflicts > conflicts_before) rf_dom_conflicts[r.dom]++;
   end
+
+  // Both error lines once more through the uncached partition, so that the
+  // error counter is reached whatever the random requests took
+  serial(mk(REF_READ, rd_err_line, 8'd3));
+  serial(mk(REF_WRITE, wr_err_line, 8'd3, rand_line()));
   $display("hits %0d misses %0d installs %0d evictions %0d write-backs %0d conflicts %0d uncached %0d errors %0d stashes %0d",
            model.cnt_hits, model.cnt_misses, model.cnt_installs, model.cnt_evictions,
            model.cnt_writebacks, model.cnt_conflicts, model.cnt_uncached, model.cnt_mem_errors,

@@ -1280,6 +1280,10 @@ module dbl_repl_tb;
     ready_percent = 100;
     run_stream(1'b0, cycles_plain, maint_plain);
     run_stream(1'b1, cycles_write, maint_write);
+
+    // The write stream leaves its lines dirty, so one more stream makes the
+    // victims of the measured one clean
+    run_stream(1'b0, cycles_plain, maint_plain);
     run_stream(1'b0, cycles_plain, maint_plain);
     $display("install stream: %0d cycles for %0d installs without write, %0d with write",
              cycles_plain, STREAM_LENGTH, cycles_write);
