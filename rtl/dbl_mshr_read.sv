@@ -85,22 +85,22 @@ module dbl_mshr_read
   logic   [MISS_ENTRIES-1:0] older_nxt       [MISS_ENTRIES];
   logic   [MISS_ENTRIES-1:0] waiting_r;
   logic   [  PARTITIONS-1:0] quota_r;
-  logic   [  PARTITIONS-1:0] quota_bind_r    [PARTITIONS];
+  logic   [  PARTITIONS-1:0] quota_self_r;
+  logic   [  PARTITIONS-1:0] quota_below_r;
+  logic   [  PARTITIONS-1:0] quota_above_r;
   logic                      bind_r;
   part_t                     bind_part_r;
+  logic                      bind_below_r;
 
   // ---------------------------------------------------------------------------
   // Tracker quota
   // ---------------------------------------------------------------------------
 
   // The quota is registered from the counts of the previous cycle. A bind in
-  // that cycle is not in it yet, so one more version is registered for a bind
-  // by each partition, and the bound partition selects it. Frees in that
-  // cycle only loosen the quota.
-  //
-  // A bind reaches the held counts one cycle late, from bind_part_r, to keep
-  // the pick of the oldest entry off the count adders. held_eff adds it back.
-  count_t [  PARTITIONS-1:0] held_eff;
+  // that cycle is not in it yet, so three more versions are registered beside
+  // it: for the partition that bound, and for the others after a bind from
+  // below or above the binding partition's minimum. The bound partition picks
+  // among them. Frees in that cycle only loosen the quota.
   sum_t                      reserve;
   count_t                    gap             [  PARTITIONS];
   logic   [  PARTITIONS-1:0] below_min;
@@ -108,41 +108,38 @@ module dbl_mshr_read
   logic   [  PARTITIONS-1:0] quota_self_nxt;
   logic   [  PARTITIONS-1:0] quota_below_nxt;
   logic   [  PARTITIONS-1:0] quota_above_nxt;
-  logic   [  PARTITIONS-1:0] quota_bind_nxt  [PARTITIONS];
   logic   [  PARTITIONS-1:0] quota;
 
   always_comb begin
     reserve = '0;
     for (int p = 0; p < PARTITIONS; p++) begin
-      held_eff[p] = held_r[p] + count_t'(bind_r && (bind_part_r == part_t'(p)));
-      below_min[p] = held_eff[p] < count_t'(i_part_min[p]);
-      gap[p] = below_min[p] ? count_t'(i_part_min[p]) - held_eff[p] : '0;
+      below_min[p] = held_r[p] < count_t'(i_part_min[p]);
+      gap[p] = below_min[p] ? count_t'(i_part_min[p]) - held_r[p] : '0;
       reserve += sum_t'(gap[p]);
     end
 
     for (int p = 0; p < PARTITIONS; p++) begin
-      quota_nxt[p] = (held_eff[p] < count_t'(i_part_max[p]))
+      quota_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
                   && (free_r >= count_t'(1))
                   && (below_min[p] || (sum_t'(free_r) > reserve));
-      quota_self_nxt[p] = (held_eff[p] + count_t'(1) < count_t'(i_part_max[p]))
+      quota_self_nxt[p] = (held_r[p] + count_t'(1) < count_t'(i_part_max[p]))
                        && (free_r >= count_t'(2))
-                       && ((held_eff[p] + count_t'(1) < count_t'(i_part_min[p]))
+                       && ((held_r[p] + count_t'(1) < count_t'(i_part_min[p]))
                         || (below_min[p] ? (sum_t'(free_r) > reserve)
                                          : (sum_t'(free_r) > reserve + sum_t'(1))));
-      quota_below_nxt[p] = (held_eff[p] < count_t'(i_part_max[p]))
+      quota_below_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
                         && (free_r >= count_t'(2))
                         && (below_min[p] || (sum_t'(free_r) > reserve));
-      quota_above_nxt[p] = (held_eff[p] < count_t'(i_part_max[p]))
+      quota_above_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
                         && (free_r >= count_t'(2))
                         && (below_min[p] || (sum_t'(free_r) > reserve + sum_t'(1)));
     end
 
-    for (int q = 0; q < PARTITIONS; q++) begin
-      quota_bind_nxt[q]    = below_min[q] ? quota_below_nxt : quota_above_nxt;
-      quota_bind_nxt[q][q] = quota_self_nxt[q];
+    quota = quota_r;
+    if (bind_r) begin
+      quota = bind_below_r ? quota_below_r : quota_above_r;
+      quota[bind_part_r] = quota_self_r[bind_part_r];
     end
-
-    quota = bind_r ? quota_bind_r[bind_part_r] : quota_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -273,11 +270,8 @@ module dbl_mshr_read
 
     if (ar_load) begin
       busy_nxt[trk_pick] = 1'b1;
+      held_nxt[i_part[ar_pick]] += count_t'(1);
       free_nxt -= count_t'(1);
-    end
-
-    if (bind_r) begin
-      held_nxt[bind_part_r] += count_t'(1);
     end
   end
 
@@ -292,11 +286,12 @@ module dbl_mshr_read
       free_r        <= count_t'(TRACKERS);
       waiting_r     <= '0;
       quota_r       <= '0;
-      for (int q = 0; q < PARTITIONS; q++) begin
-        quota_bind_r[q] <= '0;
-      end
+      quota_self_r  <= '0;
+      quota_below_r <= '0;
+      quota_above_r <= '0;
       bind_r        <= 1'b0;
       bind_part_r   <= '0;
+      bind_below_r  <= 1'b0;
       ar_valid_r    <= 1'b0;
       o_rd_err      <= 1'b0;
       for (int e = 0; e < MISS_ENTRIES; e++) begin
@@ -308,11 +303,12 @@ module dbl_mshr_read
       free_r        <= free_nxt;
       waiting_r     <= i_ar_req & ~({MISS_ENTRIES{ar_load}} & (MISS_ENTRIES'(1) << ar_pick));
       quota_r       <= quota_nxt;
-      for (int q = 0; q < PARTITIONS; q++) begin
-        quota_bind_r[q] <= quota_bind_nxt[q];
-      end
+      quota_self_r  <= quota_self_nxt;
+      quota_below_r <= quota_below_nxt;
+      quota_above_r <= quota_above_nxt;
       bind_r        <= ar_load;
       bind_part_r   <= i_part[ar_pick];
+      bind_below_r  <= below_min[i_part[ar_pick]];
       o_rd_err      <= r_last && r_err_any;
       for (int e = 0; e < MISS_ENTRIES; e++) begin
         older_r[e] <= older_nxt[e];
@@ -376,7 +372,7 @@ module dbl_mshr_read
 
   a_trk_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (busy_count + free_r == count_t'(TRACKERS)) && (held_sum + count_t'(bind_r) == busy_count))
+    (busy_count + free_r == count_t'(TRACKERS)) && (held_sum == busy_count))
   else $error("dbl_mshr_read: tracker counts disagree");
 
   a_beat_bound :
