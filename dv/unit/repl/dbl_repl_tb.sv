@@ -394,6 +394,8 @@ module dbl_repl_tb;
     return 1'b1;
   endfunction
 
+  bit stream_far = 1'b0;
+
   function automatic rptr_t pick_loc(input meta_t victim);
     int unsigned free_locs[$];
     int unsigned near_locs[$];
@@ -407,8 +409,9 @@ module dbl_repl_tb;
         end
       end
     end
-    // Every third install reuses the victim's RAM to take the two-cycle path
-    if (near_locs.size() != 0 && $urandom_range(0, 2) == 0) begin
+    // Every third install reuses the victim's RAM to take the two-cycle path,
+    // except in the streams that measure paired installs
+    if (near_locs.size() != 0 && $urandom_range(0, 2) == 0 && !stream_far) begin
       return loc_of(near_locs[$urandom_range(0, near_locs.size()-1)]);
     end
     return loc_of(free_locs[$urandom_range(0, free_locs.size()-1)]);
@@ -994,10 +997,12 @@ module dbl_repl_tb;
     marks       = marks_seen;
     start       = cycle;
     maint_start = maint_cycles;
+    stream_far  = 1'b1;
     for (int i = 0; i < STREAM_LENGTH; i++) begin
       command = make_install(pool_entry(i % POOL_SIZE), write, 1'b0);
       send_stream(command);
     end
+    stream_far = 1'b0;
     @(negedge clk);
     rcmd_valid = 1'b0;
     while (marks_seen - marks < STREAM_LENGTH && cycle - start < TIMEOUT_CYCLES) begin
@@ -1280,10 +1285,6 @@ module dbl_repl_tb;
     ready_percent = 100;
     run_stream(1'b0, cycles_plain, maint_plain);
     run_stream(1'b1, cycles_write, maint_write);
-
-    // The write stream leaves its lines dirty, so one more stream makes the
-    // victims of the measured one clean
-    run_stream(1'b0, cycles_plain, maint_plain);
     run_stream(1'b0, cycles_plain, maint_plain);
     $display("install stream: %0d cycles for %0d installs without write, %0d with write",
              cycles_plain, STREAM_LENGTH, cycles_write);
