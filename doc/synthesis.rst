@@ -29,8 +29,8 @@ is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 316,614 cells and 466 macros. Its worst slack is
--64.7 ps, in ``u_ingress`` (section 6). The table below gives the figures of
+The full-size build has 365,743 cells and 466 macros. Its worst slack is
+-300.6 ps, in ``u_mshr`` (section 6). The table below gives the figures of
 each unit from ``make synth``.
 
 .. list-table::
@@ -44,49 +44,49 @@ each unit from ``make synth``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 53,351
-     - 8,391
-     - 10 fakeregfile_64x64
-     - -65
-     - ``u_ingress.u_out.out_req_r[58]``
-   * - ``u_idx``
-     - 5,038
-     - 998
-     - none
-     - 393
-     - ``u_idx.g_skew[0].u_perm.stage1_r[17]``
-   * - ``u_tag``
-     - 47,024
-     - 3,234
-     - 48 fakeram7_2048x39
-     - 20
-     - ``u_tag.u_ram.g_skew[0].g_way[1].u_ram.g_macro.row_r``
-   * - ``u_repl``
-     - 18,941
-     - 3,553
-     - 130 fakeregfile_128x64
-     - 309
-     - ``u_repl.read_extra_r[0]``
-   * - ``u_mshr``
-     - 73,098
+     - 60,917
      - 8,639
+     - 10 fakeregfile_64x64
+     - 46
+     - ``u_ingress.u_queue.blocked_r[35]``
+   * - ``u_idx``
+     - 5,019
+     - 1,003
+     - none
+     - 159
+     - ``u_idx.g_skew[1].u_perm.stage1_r[23]``
+   * - ``u_tag``
+     - 57,398
+     - 3,240
+     - 48 fakeram7_2048x39
+     - 81
+     - ``u_tag.cmp_dom_r[6]``
+   * - ``u_repl``
+     - 19,381
+     - 3,725
+     - 130 fakeregfile_128x64
+     - 221
+     - ``u_repl.u_cmd_fifo.count_r[2]``
+   * - ``u_mshr``
+     - 102,818
+     - 12,056
      - 7 fakeregfile_32x46
-     - 99
-     - ``u_mshr.u_trk.u_chain.cursor_r[29][1]``
+     - -301
+     - ``u_mshr.u_ent.u_read.held_r[67]``
    * - ``u_data``
-     - 94,259
+     - 94,633
      - 11,016
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 253
-     - ``u_data.g_bank[0].g_half[1].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.addr_in[7]``
+     - 134
+     - ``u_data.g_bank[0].g_half[0].u_ram.g_macro.g_row[4].g_col[0].g_256x256.u_macro.addr_in[5]``
    * - ``u_csr``
-     - 11,070
+     - 10,853
      - 2,413
      - none
-     - 606
+     - 426
      - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 13,833
+     - 14,724
      - 
      - 
      - 
@@ -95,8 +95,8 @@ each unit from ``make synth``.
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 248,071 cells and 78 macros. Its worst slack is
--33.0 ps, in ``u_ingress`` (section 6). The table below gives the figures of
+The 128 KB build has 295,531 cells and 78 macros. Its worst slack is
+-141.6 ps, in ``u_mshr`` (section 6). The table below gives the figures of
 each unit from ``make synth-layout``.
 
 .. list-table::
@@ -110,49 +110,49 @@ each unit from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 52,990
-     - 8,390
+     - 60,778
+     - 8,638
      - 10 fakeregfile_64x64
-     - -33
-     - ``u_ingress.u_out.out_req_r[19]``
+     - -6
+     - ``u_ingress.u_queue.slot_next_r[1][2]``
    * - ``u_idx``
-     - 5,009
-     - 966
+     - 5,011
+     - 971
      - none
-     - 414
-     - ``u_idx.g_skew[0].u_perm.stage1_r[37]``
+     - 406
+     - ``u_idx.g_skew[1].u_perm.stage1_r[40]``
    * - ``u_tag``
-     - 36,341
-     - 2,898
+     - 45,976
+     - 2,904
      - 24 fakeram7_128x64
-     - 136
-     - ``u_tag.d_hit_r``
+     - 229
+     - ``u_tag.cmp_addr_r[0]``
    * - ``u_repl``
-     - 13,918
-     - 3,345
+     - 14,179
+     - 3,501
      - 6 fakeregfile_128x64
-     - 308
-     - ``u_repl.u_draw.gen_count_r[41]``
+     - 321
+     - ``u_repl.u_cmd_fifo.count_r[2]``
    * - ``u_mshr``
-     - 72,355
-     - 8,499
+     - 100,749
+     - 11,888
      - 7 fakeregfile_32x46
-     - 74
-     - ``u_mshr.u_trk.u_chain.cursor_r[16][2]``
+     - -142
+     - ``u_mshr.u_ent.u_read.held_r[71]``
    * - ``u_data``
-     - 43,304
+     - 43,341
      - 10,960
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 477
-     - ``u_data.g_bank[2].g_half[1].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.addr_in[7]``
+     - 399
+     - ``u_data.u_cmdq.count_r[2]``
    * - ``u_csr``
-     - 10,772
+     - 10,938
      - 2,409
      - none
-     - 714
-     - ``u_csr.pslverr_r``
+     - 494
+     - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 13,382
+     - 14,559
      - 
      - 
      - 
@@ -262,7 +262,7 @@ worst endpoints of ``u_ingress``.
 ================
 
 The table below lists the paths that miss the clock in the runs of sections 2
-and 3, and the paths that missed it in the previous runs.
+and 3, and the paths that missed it in earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -271,31 +271,25 @@ and 3, and the paths that missed it in the previous runs.
    * - Path
      - Slack (full, 128 KB)
      - Cause and state
-   * - ``u_ingress.u_replay.buf_valid_r`` (full) and
-       ``u_ingress.u_pool.u_internal.rd_ptr_r`` (128 KB) to
-       ``u_ingress.u_out.out_req_r`` and ``u_ingress.u_queue.slot_next_r``
-     - -64.7, -33.0
-     - The replay buffer and the read pointer of the internal slot pool
-       select, through about thirty levels, the record that the output stage
-       loads and the next link of the queue. The path became the worst of
-       the unit once the tracker reserve was registered (-5.0 ps at 128 KB
-       from the pool count), and the admission of replays and walker
-       operations within their partition's turn took it to the figures
-       given. The full-size total negative slack is -3,262 ps. It is not
-       fixed in the RTL yet.
-   * - ``u_mshr.r_trk_r`` to ``u_mshr.u_trk.u_chain.cursor_r``
-     - +99, +74
-     - Missed by 127 ps two releases ago and by 62.6 ps in a full-size run
-       of this release that differed only in ``dbl_ingress``. The partial
-       write's link is written from the registered tracker index, which
-       fans out through about forty levels to the cursors of all 32
-       trackers, so its margin moves with the buffering of the flat
-       netlist. Laid out alone at 128 KB, ``dbl_mshr`` meets the clock
-       (section 7).
+   * - ``u_repl.resolved_valid_r`` to ``u_mshr.u_ent.u_read.held_r``
+     - -300.6, -141.6
+     - A victim resolution releases the read requests of the miss entries,
+       which pass the tracker quota, the oldest-entry pick over 40 entries
+       and the bound partition's select into the held tracker counts, all in
+       one cycle. A run that took the held counts one cycle late moved the
+       miss to the quota registers (-169 ps at 128 KB) and was taken back.
+       The read requests must be registered before the pick, with the entry
+       picked in the cycle before masked. It is not fixed in the RTL yet.
+   * - ``u_ingress.u_credit.use_none_r`` to ``u_ingress.u_queue.slot_next_r``
+     - +45.5, -6.1
+     - The quota flags select the queue's next link through the grant. The
+       replay and walker turns and the registered minimums and maximums took
+       the earlier miss of this path (-64.7 ps at full size) to the figures
+       given.
    * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
      - met, met
-     - Missed by 0.8 ps and 36 ps in the previous runs. The reserve sum is
-       now registered (section 5).
+     - Missed by 0.8 ps and 36 ps in earlier runs. The reserve sum is now
+       registered (section 5).
 
 7. Layout
 =========
@@ -398,6 +392,11 @@ negative setup slack of each corner, and Hold is the worst hold slack of
 both corners. DRC counts the violations that the router left, and Unrouted
 the signal nets that have no wire.
 
+These layouts were run on the RTL before the miss entries, the admission
+and turn changes, the key schedule and the split of ``dbl_tag`` and
+``dbl_repl``. Every unit has changed since, and none has been laid out again
+on this release's RTL@@RERUN.
+
 ``dbl_data`` has no row, because its run with a 2 um halo stopped at
 extraction on the shorts that the router left, so it wrote no sign-off
 report. The table was written by the script for the other six units, and
@@ -456,11 +455,14 @@ File                                     Contents
 8. Equivalence and Gate-Level Simulation
 ========================================
 
-The 128 KB build was proved equal to its RTL after synthesis, and each
-routed unit was proved equal to the RTL of that unit. The synthesized
+The 128 KB build was proved equal to its RTL after synthesis, and five
+routed units (``dbl_idx``, ``dbl_tag``, ``dbl_ingress``, ``dbl_mshr`` and
+``dbl_csr``) were proved equal to the RTL of each unit. The synthesized
 netlist also ran one top-level test from unknown register values with the
 ASAP7 cell models. These runs are outside CI, and ``tools/README.rst`` gives
-the tool behind each step.
+the tool behind each step. Like the layouts of section 7, they were run on
+the RTL before the miss entries, the admission and turn changes, the key
+schedule and the split of ``dbl_tag`` and ``dbl_repl``@@EQRERUN.
 
 8.1 Macro Models
 ----------------
