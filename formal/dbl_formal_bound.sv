@@ -23,7 +23,7 @@ module dbl_formal_bound
   input id_t  i_rsp_id,
 
   // Slice state for the covers
-  input logic [TRACKERS-1:0] i_trk_active,
+  input logic [MISS_ENTRIES-1:0] i_ent_active,
   input logic                i_dec_valid,
   input dec_t                i_dec,
   input logic                i_give_up,
@@ -38,7 +38,7 @@ module dbl_formal_bound
 
   logic [OPEN_W-1:0] open_r;
   logic [OPEN_W-1:0] others;
-  logic [   TRK_W:0] trackers;
+  logic [   ENT_W:0] entries;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) open_r <= '0;
@@ -49,8 +49,8 @@ module dbl_formal_bound
   assign others = open_r - OPEN_W'(i_rsp_done);
 
   always_comb begin
-    trackers = '0;
-    for (int t = 0; t < TRACKERS; t++) trackers += (TRK_W + 1)'(i_trk_active[t]);
+    entries = '0;
+    for (int e = 0; e < MISS_ENTRIES; e++) entries += (ENT_W + 1)'(i_ent_active[e]);
   end
 
   // ---------------------------------------------------------------------------
@@ -98,8 +98,8 @@ module dbl_formal_bound
   c_watch_loaded :
   cover property (@(posedge i_clk) i_rst_n && watch_start && (others >= OPEN_W'(2)));
 
-  c_watch_trackers_full :
-  cover property (@(posedge i_clk) i_rst_n && watch_start && (trackers == (TRK_W + 1)'(TRACKERS)));
+  c_watch_entries_full :
+  cover property (@(posedge i_clk) i_rst_n && watch_start && (entries == (ENT_W + 1)'(MISS_ENTRIES)));
 
   c_watch_replay_primary :
   cover property (@(posedge i_clk) i_rst_n && watch_r && watch_primary);

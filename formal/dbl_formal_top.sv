@@ -534,7 +534,7 @@ module dbl_formal_top
       .i_req_id     (req_id_r),
       .i_rsp_done   (rsp_valid && rsp_ready && rsp_last),
       .i_rsp_id     (rsp_id),
-      .i_trk_active (u_dut.u_mshr.u_trk.active_r),
+      .i_ent_active (u_dut.u_mshr.u_ent.active_r),
       .i_dec_valid  (u_dut.u_tag.u_dec.dec_valid_nxt),
       .i_dec        (u_dut.u_tag.u_dec.dec_nxt),
       .i_give_up    (u_dut.u_tag.fire && u_dut.u_tag.u_dec.give_up),
@@ -572,7 +572,7 @@ module dbl_formal_top
     rcmd_t slot_cmd   [CMD_SLOTS];
     logic  slot_valid [CMD_SLOTS];
     logic  slot_pend  [CMD_SLOTS];
-    logic  retiring;
+    retire_t retiring;
     logic  [PEND_PTR_W-1:0] head;
 
     for (genvar l = 0; l < 2**RPTR_W; l++) begin : g_loc
@@ -588,7 +588,7 @@ module dbl_formal_top
       assign queue_cmd[i] = rcmd_t'(u_dut.u_repl.u_cmd_fifo.mem_r[i]);
     end
 
-    assign retiring = u_dut.u_repl.u_exec.maint_retire_r;
+    assign retiring = retire_t'(u_dut.u_repl.u_exec.maint_retire_r) + retire_t'(u_dut.u_repl.u_exec.pair_retire_r);
     assign head     = u_dut.u_tag.pend_head_r;
 
     // Commands in execution order, oldest first
@@ -639,18 +639,28 @@ module dbl_formal_top
     always_comb begin
       int unsigned count;
       maint_op_t   last;
+      logic        group_retire;
       inv_pend_ok = 1'b1;
       count       = 32'(retiring);
-      last        = u_dut.u_repl.u_exec.maint_r[1].valid ? u_dut.u_repl.u_exec.maint_r[1] : u_dut.u_repl.u_exec.maint_r[0];
-      if (retiring) begin
-        inv_pend_ok &= u_dut.u_tag.pend_valid_r[head] && last.valid && last.write &&
-            (last.loc == u_dut.u_tag.pend_q[head].loc) &&
-            (u_dut.u_tag.pend_q[head].claim ?
-                (last.wdata.valid && (last.wdata.fptr == u_dut.u_tag.pend_q[head].busy) &&
-                 meta_at[u_dut.u_tag.pend_q[head].busy].valid &&
-                 (meta_at[u_dut.u_tag.pend_q[head].busy].rptr == last.loc)) :
-                (!last.wdata.valid && !meta_at[u_dut.u_tag.pend_q[head].busy].valid));
+
+      // A paired cycle retires the command of maint_r, then the one of pair_r
+      for (int g = 0; g < MAINT_OPS / 2; g++) begin
+        logic [PEND_PTR_W-1:0] p;
+        p            = head + PEND_PTR_W'(g);
+        group_retire = (g == 0) ? u_dut.u_repl.u_exec.maint_retire_r : u_dut.u_repl.u_exec.pair_retire_r;
+        last         = u_dut.maint[2*g+1].valid ? u_dut.maint[2*g+1] : u_dut.maint[2*g];
+        if (group_retire) begin
+          inv_pend_ok &= u_dut.u_tag.pend_valid_r[p] && last.valid && last.write &&
+              (last.loc == u_dut.u_tag.pend_q[p].loc) &&
+              (u_dut.u_tag.pend_q[p].claim ?
+                  (last.wdata.valid && (last.wdata.fptr == u_dut.u_tag.pend_q[p].busy) &&
+                   meta_at[u_dut.u_tag.pend_q[p].busy].valid &&
+                   (meta_at[u_dut.u_tag.pend_q[p].busy].rptr == last.loc)) :
+                  (!last.wdata.valid && !meta_at[u_dut.u_tag.pend_q[p].busy].valid));
+        end
       end
+      inv_pend_ok &= !u_dut.u_repl.u_exec.pair_retire_r || u_dut.u_repl.u_exec.maint_retire_r;
+
       for (int k = 0; k < CMD_SLOTS; k++) begin
         if (slot_pend[k]) begin
           logic [PEND_PTR_W-1:0] p;
@@ -740,13 +750,12 @@ module dbl_formal_top
               (tag_by_loc[exec_meta.rptr].fptr == exec_cmd.fptr);
         end
       end
-      for (int m = 0; m < 2; m++) begin
-        if (u_dut.u_repl.u_exec.maint_r[m].valid) begin
-          inv_exec_ok &= 32'(u_dut.u_repl.u_exec.maint_r[m].loc.way) < WAYS;
+      for (int m = 0; m < MAINT_OPS; m++) begin
+        if (u_dut.maint[m].valid) begin
+          inv_exec_ok &= 32'(u_dut.maint[m].loc.way) < WAYS;
         end
-        if (u_dut.u_repl.u_exec.maint_r[m].valid && u_dut.u_repl.u_exec.maint_r[m].write &&
-            !u_dut.u_repl.u_exec.maint_r[m].wdata.valid) begin
-          inv_exec_ok &= tag_by_loc[u_dut.u_repl.u_exec.maint_r[m].loc].valid;
+        if (u_dut.maint[m].valid && u_dut.maint[m].write && !u_dut.maint[m].wdata.valid) begin
+          inv_exec_ok &= tag_by_loc[u_dut.maint[m].loc].valid;
         end
       end
     end
@@ -762,9 +771,8 @@ module dbl_formal_top
         tag  = tag_by_loc[l];
         meta = meta_at[tag.fptr];
         written = 1'b0;
-        for (int m = 0; m < 2; m++) begin
-          written |= u_dut.u_repl.u_exec.maint_r[m].valid && u_dut.u_repl.u_exec.maint_r[m].write &&
-              (u_dut.u_repl.u_exec.maint_r[m].loc == rptr_t'(l));
+        for (int m = 0; m < MAINT_OPS; m++) begin
+          written |= u_dut.maint[m].valid && u_dut.maint[m].write && (u_dut.maint[m].loc == rptr_t'(l));
         end
         if (tag.valid && busy[tag.fptr]) begin
           inv_busy_tag_ok &= (meta.valid && (meta.rptr == rptr_t'(l))) || written ||
@@ -790,10 +798,9 @@ module dbl_formal_top
         pending = u_dut.u_repl.u_exec.exec_valid_r && !u_dut.u_repl.u_exec.exec_first_r &&
             !u_dut.u_repl.u_exec.exec_retired_r && (u_dut.u_repl.u_exec.exec_cmd_r.kind == RC_INSTALL) &&
             (u_dut.u_repl.u_exec.exec_cmd_r.fptr == fptr_t'(e));
-        for (int m = 0; m < 2; m++) begin
-          pending |= u_dut.u_repl.u_exec.maint_r[m].valid && u_dut.u_repl.u_exec.maint_r[m].write &&
-              (u_dut.u_repl.u_exec.maint_r[m].loc == meta.rptr) && u_dut.u_repl.u_exec.maint_r[m].wdata.valid &&
-              (u_dut.u_repl.u_exec.maint_r[m].wdata.fptr == fptr_t'(e));
+        for (int m = 0; m < MAINT_OPS; m++) begin
+          pending |= u_dut.maint[m].valid && u_dut.maint[m].write && (u_dut.maint[m].loc == meta.rptr) &&
+              u_dut.maint[m].wdata.valid && (u_dut.maint[m].wdata.fptr == fptr_t'(e));
         end
         if (meta.valid) begin
           inv_meta_all_ok &= (32'(meta.rptr.way) < WAYS) &&
@@ -814,8 +821,10 @@ module dbl_formal_top
           for (int j = 0; j < k; j++) begin
             inv_dirty_ok &= !slot_pend[j] || (slot_cmd[j].fptr != slot_cmd[k].fptr);
           end
-          inv_dirty_ok &= !(retiring &&
-              (u_dut.u_tag.pend_q[head].busy == slot_cmd[k].fptr));
+          for (int r = 0; r < MAINT_INSTALLS; r++) begin
+            inv_dirty_ok &= !((32'(retiring) > r) &&
+                (u_dut.u_tag.pend_q[head + PEND_PTR_W'(r)].busy == slot_cmd[k].fptr));
+          end
         end
       end
     end
@@ -889,9 +898,9 @@ module dbl_formal_top
         if (u_dut.u_tag.pend_valid_r[p]) begin
           logic held;
           held = 1'b0;
-          for (int t = 0; t < TRACKERS; t++) begin
-            held |= u_dut.u_mshr.u_trk.active_r[t] && u_dut.u_mshr.u_trk.hold_r[t] &&
-                (u_dut.u_mshr.u_trk.fptr_r[t] == u_dut.u_tag.pend_q[p].busy);
+          for (int t = 0; t < MISS_ENTRIES; t++) begin
+            held |= u_dut.u_mshr.u_ent.active_r[t] && u_dut.u_mshr.u_ent.hold_r[t] &&
+                (u_dut.u_mshr.u_ent.fptr_r[t] == u_dut.u_tag.pend_q[p].busy);
           end
           held |= u_dut.u_tag.u_dec.dec_valid_r &&
               ((u_dut.u_tag.u_dec.dec_r.kind == DEC_ALLOC) || (u_dut.u_tag.u_dec.dec_r.kind == DEC_REPLAY_PRIMARY)) &&
@@ -936,13 +945,15 @@ module dbl_formal_top
             (u_dut.u_repl.u_cmd_fifo.count_r == '0) && !u_dut.u_repl.read_valid_r &&
             !u_dut.u_repl.u_exec.exec_valid_r && !u_dut.u_repl.u_exec.maint_r[0].valid &&
             !u_dut.u_repl.u_exec.maint_r[1].valid && !u_dut.u_repl.u_exec.maint_retire_r &&
-            (u_dut.u_mshr.u_trk.active_r == '0) && !u_dut.rel_valid &&
-            !u_dut.u_mshr.u_trk.u_cmd.rel_busy_r && (rd_count_r == '0) && !rd_beat_r &&
-            !u_dut.u_mshr.r_valid_r && !u_dut.u_mshr.u_trk.u_read.ar_valid_r &&
+            !u_dut.u_repl.u_exec.pair_r[0].valid && !u_dut.u_repl.u_exec.pair_r[1].valid &&
+            !u_dut.u_repl.u_exec.pair_retire_r &&
+            (u_dut.u_mshr.u_ent.active_r == '0) && !u_dut.rel_valid &&
+            !u_dut.u_mshr.u_ent.u_cmd.rel_busy_r && (rd_count_r == '0) && !rd_beat_r &&
+            !u_dut.u_mshr.r_valid_r && !u_dut.u_mshr.u_ent.u_read.ar_valid_r &&
             !u_dut.u_repl.read_fwd_r && (u_dut.u_repl.u_exec.u_dcmd_fifo.count_r == '0) &&
             !u_dut.u_repl.u_exec.out_valid_r && (u_dut.u_data.u_cmdq.count_r == '0) &&
             !u_dut.u_data.s1_valid_r && !u_dut.u_data.mark_valid_r &&
-            (u_dut.u_tag.u_dec.seq_r == '0) && (u_dut.u_mshr.u_trk.u_wait.mark_r == '0) &&
+            (u_dut.u_tag.u_dec.seq_r == '0) && (u_dut.u_mshr.u_ent.u_wait.mark_r == '0) &&
             (u_dut.u_csr.u_walk.state_r == '0) && (u_dut.u_tag.u_conf.state_r == '0) &&
             !u_dut.u_tag.u_conf.done_r;
         for (int t = 0; t < SETS; t++) begin
@@ -976,11 +987,19 @@ module dbl_formal_top
       inv_engine_ok &= !(u_dut.u_repl.u_exec.maint_r[0].valid && u_dut.u_repl.u_exec.maint_r[1].valid) ||
           ({u_dut.u_repl.u_exec.maint_r[0].loc.skew, u_dut.u_repl.u_exec.maint_r[0].loc.way} !=
            {u_dut.u_repl.u_exec.maint_r[1].loc.skew, u_dut.u_repl.u_exec.maint_r[1].loc.way});
+      inv_engine_ok &= !u_dut.u_repl.u_exec.pair_r[1].valid || u_dut.u_repl.u_exec.pair_r[0].valid;
+      inv_engine_ok &= !u_dut.u_repl.u_exec.pair_retire_r ||
+          (u_dut.u_repl.u_exec.pair_r[0].valid && u_dut.u_repl.u_exec.pair_r[0].write &&
+           u_dut.u_repl.u_exec.maint_retire_r);
+      inv_engine_ok &= !(u_dut.u_repl.u_exec.pair_r[0].valid && u_dut.u_repl.u_exec.pair_r[1].valid) ||
+          ({u_dut.u_repl.u_exec.pair_r[0].loc.skew, u_dut.u_repl.u_exec.pair_r[0].loc.way} !=
+           {u_dut.u_repl.u_exec.pair_r[1].loc.skew, u_dut.u_repl.u_exec.pair_r[1].loc.way});
       inv_engine_ok &= !u_dut.u_repl.u_exec.exec_first_r || u_dut.u_repl.u_exec.exec_valid_r;
 
       // Jobs by command kind
       if (u_dut.u_repl.u_exec.exec_valid_r) begin
-        inv_engine_ok &= !u_dut.u_repl.u_exec.exec_first_r || !u_dut.u_repl.u_exec.exec_retired_r;
+        inv_engine_ok &= !u_dut.u_repl.u_exec.exec_first_r || !u_dut.u_repl.u_exec.exec_retired_r ||
+            u_dut.u_repl.u_exec.pair_retire_r;
         inv_engine_ok &= !u_dut.u_repl.u_exec.exec_jobs_r.tag_read || u_dut.u_repl.u_exec.exec_jobs_r.alloc;
         inv_engine_ok &= !u_dut.u_repl.u_exec.exec_jobs_r.alloc || (exec_meta.valid && exec_meta.dirty);
         inv_engine_ok &= !u_dut.u_repl.u_exec.exec_jobs_r.tag_victim || exec_meta.valid;
@@ -992,7 +1011,7 @@ module dbl_formal_top
                 (!u_dut.u_repl.u_exec.exec_jobs_r.tag_victim || u_dut.u_repl.u_exec.exec_jobs_r.tag_new) &&
                 (!u_dut.u_repl.u_exec.exec_jobs_r.data_write || exec_cmd.write) &&
                 (!u_dut.u_repl.u_exec.exec_jobs_r.tag_new || u_dut.u_repl.u_exec.exec_jobs_r.mark);
-            if (u_dut.u_repl.u_exec.exec_first_r) begin
+            if (u_dut.u_repl.u_exec.exec_first_r && !u_dut.u_repl.u_exec.exec_retired_r) begin
               inv_engine_ok &= (u_dut.u_repl.u_exec.exec_jobs_r.tag_victim == exec_meta.valid) &&
                   (u_dut.u_repl.u_exec.exec_jobs_r.alloc == (exec_meta.valid && exec_meta.dirty)) &&
                   (u_dut.u_repl.u_exec.exec_jobs_r.tag_read == (exec_meta.valid && exec_meta.dirty)) &&
@@ -1006,7 +1025,7 @@ module dbl_formal_top
                 !u_dut.u_repl.u_exec.exec_jobs_r.meta_clear && !u_dut.u_repl.u_exec.exec_jobs_r.release_done &&
                 (u_dut.u_repl.u_exec.exec_retired_r == !u_dut.u_repl.u_exec.exec_jobs_r.tag_new) &&
                 (!u_dut.u_repl.u_exec.exec_jobs_r.tag_new || u_dut.u_repl.u_exec.exec_jobs_r.mark);
-            if (u_dut.u_repl.u_exec.exec_first_r) begin
+            if (u_dut.u_repl.u_exec.exec_first_r && !u_dut.u_repl.u_exec.exec_retired_r) begin
               inv_engine_ok &= exec_meta.valid && (exec_meta.rptr == exec_cmd.rptr) &&
                   (u_dut.u_repl.u_exec.exec_jobs_r.alloc == exec_meta.dirty) &&
                   u_dut.u_repl.u_exec.exec_jobs_r.tag_new && u_dut.u_repl.u_exec.exec_jobs_r.mark;
@@ -1067,23 +1086,23 @@ module dbl_formal_top
       inv_tracker_ok = 1'b1;
       for (int k = 0; k < CMD_SLOTS; k++) begin
         if (slot_pend[k]) begin
-          trk_t owner;
+          ent_t owner;
           logic fresh;
           logic waiting;
           seq_t gap;
-          owner   = slot_cmd[k].trk;
-          fresh   = u_dut.u_tag.u_dec.dec_valid_r && (u_dut.u_tag.u_dec.dec_r.trk == owner) &&
+          owner   = slot_cmd[k].ent;
+          fresh   = u_dut.u_tag.u_dec.dec_valid_r && (u_dut.u_tag.u_dec.dec_r.ent == owner) &&
               ((u_dut.u_tag.u_dec.dec_r.kind == DEC_ALLOC) ||
                (u_dut.u_tag.u_dec.dec_r.kind == DEC_REPLAY_PRIMARY)) &&
               (u_dut.u_tag.u_dec.dec_r.fptr == slot_cmd[k].fptr) &&
               (u_dut.u_tag.u_dec.dec_r.seq == slot_cmd[k].seq);
           // The tracker may leave its wait once its victim is resolved,
           // before the install retires and its mark arrives.
-          waiting = u_dut.u_mshr.u_trk.active_r[owner] && u_dut.u_mshr.u_trk.hold_r[owner] &&
-              !u_dut.u_mshr.u_trk.marked[owner] &&
-              (u_dut.u_mshr.u_trk.fptr_r[owner] == slot_cmd[k].fptr) &&
-              (u_dut.u_mshr.u_trk.seq_r[owner] == slot_cmd[k].seq);
-          gap = u_dut.u_mshr.u_trk.u_wait.mark_r - slot_cmd[k].seq;
+          waiting = u_dut.u_mshr.u_ent.active_r[owner] && u_dut.u_mshr.u_ent.hold_r[owner] &&
+              !u_dut.u_mshr.u_ent.marked[owner] &&
+              (u_dut.u_mshr.u_ent.fptr_r[owner] == slot_cmd[k].fptr) &&
+              (u_dut.u_mshr.u_ent.seq_r[owner] == slot_cmd[k].seq);
+          gap = u_dut.u_mshr.u_ent.u_wait.mark_r - slot_cmd[k].seq;
           inv_tracker_ok &= (fresh || waiting) && gap[SEQ_W-1];
           gap = u_dut.u_tag.u_dec.seq_r - slot_cmd[k].seq;
           inv_tracker_ok &= !gap[SEQ_W-1];
@@ -1096,7 +1115,7 @@ module dbl_formal_top
       // The mark never passes the last issued seq
       begin
         seq_t lag;
-        lag = u_dut.u_tag.u_dec.seq_r - u_dut.u_mshr.u_trk.u_wait.mark_r;
+        lag = u_dut.u_tag.u_dec.seq_r - u_dut.u_mshr.u_ent.u_wait.mark_r;
         inv_tracker_ok &= !lag[SEQ_W-1];
         for (int m = 0; m < MARK_SLOTS; m++) begin
           lag = u_dut.u_tag.u_dec.seq_r - mark_cmd[m].seq;
@@ -1104,83 +1123,86 @@ module dbl_formal_top
         end
       end
 
-      for (int t = 0; t < TRACKERS; t++) begin
-        if (u_dut.u_mshr.u_trk.active_r[t] && u_dut.u_mshr.u_trk.hold_r[t]) begin
-          if (u_dut.u_mshr.u_trk.marked[t]) begin
-            inv_tracker_ok &= !busy[u_dut.u_mshr.u_trk.fptr_r[t]];
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
+        if (u_dut.u_mshr.u_ent.active_r[t] && u_dut.u_mshr.u_ent.hold_r[t]) begin
+          if (u_dut.u_mshr.u_ent.marked[t]) begin
+            inv_tracker_ok &= !busy[u_dut.u_mshr.u_ent.fptr_r[t]];
           end
-          for (int q = t + 1; q < TRACKERS; q++) begin
-            if (u_dut.u_mshr.u_trk.active_r[q] && u_dut.u_mshr.u_trk.hold_r[q]) begin
-              inv_tracker_ok &= u_dut.u_mshr.u_trk.fptr_r[t] != u_dut.u_mshr.u_trk.fptr_r[q];
+          for (int q = t + 1; q < MISS_ENTRIES; q++) begin
+            if (u_dut.u_mshr.u_ent.active_r[q] && u_dut.u_mshr.u_ent.hold_r[q]) begin
+              inv_tracker_ok &= u_dut.u_mshr.u_ent.fptr_r[t] != u_dut.u_mshr.u_ent.fptr_r[q];
             end
           end
         end
       end
       // A decision in flight allocates a free tracker or names an active one
       if (u_dut.u_tag.u_dec.dec_valid_r && (u_dut.u_tag.u_dec.dec_r.kind == DEC_ALLOC)) begin
-        inv_tracker_ok &= !u_dut.u_mshr.u_trk.active_r[u_dut.u_tag.u_dec.dec_r.trk];
+        inv_tracker_ok &= !u_dut.u_mshr.u_ent.active_r[u_dut.u_tag.u_dec.dec_r.ent];
       end
       if (u_dut.u_tag.u_dec.dec_valid_r && (u_dut.u_tag.u_dec.dec_r.kind != DEC_ALLOC)) begin
-        inv_tracker_ok &= u_dut.u_mshr.u_trk.active_r[u_dut.u_tag.u_dec.dec_r.trk];
+        inv_tracker_ok &= u_dut.u_mshr.u_ent.active_r[u_dut.u_tag.u_dec.dec_r.ent];
       end
       if (u_dut.u_tag.u_dec.dec_valid_r && ((u_dut.u_tag.u_dec.dec_r.kind == DEC_REPLAY_PRIMARY) ||
                                        (u_dut.u_tag.u_dec.dec_r.kind == DEC_REPLAY_DONE))) begin
-        inv_tracker_ok &= u_dut.u_mshr.u_trk.phase_r[u_dut.u_tag.u_dec.dec_r.trk] == 4'd11;
+        inv_tracker_ok &= u_dut.u_mshr.u_ent.phase_r[u_dut.u_tag.u_dec.dec_r.ent] == P_REPLAY;
       end
 
       // Read bursts in the memory model and the beat register belong to
       // trackers that wait for read data
       for (int i = 0; i < MEM_DEPTH; i++) begin
         if (i < 32'(rd_count_r)) begin
-          trk_t reader;
-          reader = trk_t'(rd_id_q[MEM_PTR_W'(rd_head_r + MEM_PTR_W'(i))]);
-          inv_tracker_ok &= u_dut.u_mshr.u_trk.active_r[reader] &&
-              (u_dut.u_mshr.u_trk.phase_r[reader] == 4'd3);
+          ent_t reader;
+          reader = u_dut.u_mshr.u_ent.u_read.bound_ent_r[trk_t'(rd_id_q[MEM_PTR_W'(rd_head_r + MEM_PTR_W'(i))])];
+          inv_tracker_ok &= u_dut.u_mshr.u_ent.active_r[reader] &&
+              (u_dut.u_mshr.u_ent.phase_r[reader] == P_RDATA);
         end
       end
-      if (u_dut.u_mshr.u_trk.u_read.ar_valid_r) begin
-        inv_tracker_ok &= u_dut.u_mshr.u_trk.active_r[u_dut.u_mshr.u_trk.u_read.ar_trk_r] &&
-            (u_dut.u_mshr.u_trk.phase_r[u_dut.u_mshr.u_trk.u_read.ar_trk_r] == 4'd3);
+      if (u_dut.u_mshr.u_ent.u_read.ar_valid_r) begin
+        ent_t reader;
+        reader = u_dut.u_mshr.u_ent.u_read.bound_ent_r[u_dut.u_mshr.u_ent.u_read.ar_trk_r];
+        inv_tracker_ok &= u_dut.u_mshr.u_ent.u_read.busy_r[u_dut.u_mshr.u_ent.u_read.ar_trk_r] &&
+            u_dut.u_mshr.u_ent.active_r[reader] && (u_dut.u_mshr.u_ent.phase_r[reader] == P_RDATA);
       end
-      if (u_dut.u_mshr.u_trk.u_cmd.rel_busy_r) begin
-        inv_tracker_ok &= u_dut.u_mshr.u_trk.active_r[u_dut.u_mshr.u_trk.u_cmd.rel_trk_r] &&
-            u_dut.u_mshr.u_trk.hold_r[u_dut.u_mshr.u_trk.u_cmd.rel_trk_r] &&
-            (u_dut.u_mshr.u_trk.phase_r[u_dut.u_mshr.u_trk.u_cmd.rel_trk_r] == 4'd10) &&
-            (u_dut.u_mshr.u_trk.fptr_r[u_dut.u_mshr.u_trk.u_cmd.rel_trk_r] ==
-             u_dut.u_mshr.u_trk.u_cmd.rel_fptr_r);
+      if (u_dut.u_mshr.u_ent.u_cmd.rel_busy_r) begin
+        inv_tracker_ok &= u_dut.u_mshr.u_ent.active_r[u_dut.u_mshr.u_ent.u_cmd.rel_ent_r] &&
+            u_dut.u_mshr.u_ent.hold_r[u_dut.u_mshr.u_ent.u_cmd.rel_ent_r] &&
+            (u_dut.u_mshr.u_ent.phase_r[u_dut.u_mshr.u_ent.u_cmd.rel_ent_r] == P_RELWAIT) &&
+            (u_dut.u_mshr.u_ent.fptr_r[u_dut.u_mshr.u_ent.u_cmd.rel_ent_r] ==
+             u_dut.u_mshr.u_ent.u_cmd.rel_fptr_r);
       end
-      inv_tracker_ok &= !u_dut.u_mshr.u_trk.u_cmd.rel_valid_r || u_dut.u_mshr.u_trk.u_cmd.rel_busy_r;
+      inv_tracker_ok &= !u_dut.u_mshr.u_ent.u_cmd.rel_valid_r || u_dut.u_mshr.u_ent.u_cmd.rel_busy_r;
       // One burst at a time per tracker, and none behind its last beat
       for (int t = 0; t < TRACKERS; t++) begin
         int unsigned bursts;
-        bursts = 32'(u_dut.u_mshr.u_trk.u_read.ar_valid_r &&
-                     (u_dut.u_mshr.u_trk.u_read.ar_trk_r == trk_t'(t)));
+        bursts = 32'(u_dut.u_mshr.u_ent.u_read.ar_valid_r &&
+                     (u_dut.u_mshr.u_ent.u_read.ar_trk_r == trk_t'(t)));
         for (int i = 0; i < MEM_DEPTH; i++) begin
           if ((i < 32'(rd_count_r)) &&
               (trk_t'(rd_id_q[MEM_PTR_W'(rd_head_r + MEM_PTR_W'(i))]) == trk_t'(t))) bursts++;
         end
         inv_tracker_ok &= bursts <= 1;
         if (u_dut.u_mshr.r_valid_r && (u_dut.u_mshr.r_trk_r == trk_t'(t)) &&
-            u_dut.u_mshr.u_trk.beat_r[t]) begin
+            u_dut.u_mshr.u_ent.beat_r[u_dut.u_mshr.r_ent_r]) begin
           inv_tracker_ok &= bursts == 0;
         end
       end
       if (u_dut.u_mshr.r_valid_r) begin
-        inv_tracker_ok &= u_dut.u_mshr.u_trk.active_r[u_dut.u_mshr.r_trk_r] &&
-            (u_dut.u_mshr.u_trk.phase_r[u_dut.u_mshr.r_trk_r] == 4'd3);
+        inv_tracker_ok &= u_dut.u_mshr.u_ent.active_r[u_dut.u_mshr.r_ent_r] &&
+            (u_dut.u_mshr.u_ent.phase_r[u_dut.u_mshr.r_ent_r] == P_RDATA) &&
+            (u_dut.u_mshr.u_ent.u_read.bound_ent_r[u_dut.u_mshr.r_trk_r] == u_dut.u_mshr.r_ent_r);
       end
 
       // Releases in flight name entries that are not pending
       if (u_dut.rel_valid) inv_tracker_ok &= !busy[u_dut.rel_fptr];
       if (u_dut.u_repl.read_valid_r && (u_dut.u_repl.read_cmd_r.kind == RC_RELEASE)) begin
         inv_tracker_ok &= !busy[u_dut.u_repl.read_cmd_r.fptr] &&
-            u_dut.u_mshr.u_trk.u_cmd.rel_busy_r && !u_dut.u_mshr.u_trk.u_cmd.rel_valid_r &&
-            (u_dut.u_mshr.u_trk.u_cmd.rel_fptr_r == u_dut.u_repl.read_cmd_r.fptr);
+            u_dut.u_mshr.u_ent.u_cmd.rel_busy_r && !u_dut.u_mshr.u_ent.u_cmd.rel_valid_r &&
+            (u_dut.u_mshr.u_ent.u_cmd.rel_fptr_r == u_dut.u_repl.read_cmd_r.fptr);
       end
       if (u_dut.u_repl.u_exec.exec_valid_r && (u_dut.u_repl.u_exec.exec_cmd_r.kind == RC_RELEASE)) begin
         inv_tracker_ok &= !busy[u_dut.u_repl.u_exec.exec_cmd_r.fptr] &&
-            u_dut.u_mshr.u_trk.u_cmd.rel_busy_r && !u_dut.u_mshr.u_trk.u_cmd.rel_valid_r &&
-            (u_dut.u_mshr.u_trk.u_cmd.rel_fptr_r == u_dut.u_repl.u_exec.exec_cmd_r.fptr);
+            u_dut.u_mshr.u_ent.u_cmd.rel_busy_r && !u_dut.u_mshr.u_ent.u_cmd.rel_valid_r &&
+            (u_dut.u_mshr.u_ent.u_cmd.rel_fptr_r == u_dut.u_repl.u_exec.exec_cmd_r.fptr);
       end
     end
 
@@ -1222,15 +1244,15 @@ module dbl_formal_top
     logic inv_replay_ok;
 
     always_comb begin
-      trk_t owner;
+      ent_t owner;
       logic live;
-      owner = u_dut.u_tag.d_req_r.trk;
+      owner = u_dut.u_tag.d_req_r.ent;
       live  = u_dut.u_tag.d_valid_r && u_dut.u_tag.d_req_r.replay &&
           !u_dut.u_tag.d_search.squash && !u_dut.u_tag.d_fwd_primary_r;
       inv_replay_ok = !live ||
-          (u_dut.u_mshr.u_trk.active_r[owner] && (u_dut.u_mshr.u_trk.phase_r[owner] == 4'd11) &&
-           (u_dut.u_mshr.u_trk.gen_r[owner] == u_dut.u_tag.d_req_r.gen) &&
-           !(u_dut.u_tag.u_dec.dec_valid_r && (u_dut.u_tag.u_dec.dec_r.trk == owner) &&
+          (u_dut.u_mshr.u_ent.active_r[owner] && (u_dut.u_mshr.u_ent.phase_r[owner] == P_REPLAY) &&
+           (u_dut.u_mshr.u_ent.gen_r[owner] == u_dut.u_tag.d_req_r.gen) &&
+           !(u_dut.u_tag.u_dec.dec_valid_r && (u_dut.u_tag.u_dec.dec_r.ent == owner) &&
              (u_dut.u_tag.u_dec.dec_r.kind == DEC_REPLAY_PRIMARY)));
     end
 
@@ -1344,7 +1366,7 @@ module dbl_formal_top
   assign reach_event[3] = stores_live && u_dut.rel_done;
   assign reach_event[4] = stores_live && hit_fire && u_dut.u_tag.d_req_r.replay;
   assign reach_event[5] = started_r && rsp_valid && rsp_ready && rsp_last;
-  assign reach_event[6] = stores_live && u_dut.maint_retire;
+  assign reach_event[6] = stores_live && (u_dut.maint_retire != '0);
   assign reach_event[7] = stores_live && u_dut.u_tag.u_dec.dec_valid_nxt &&
       (u_dut.u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_PRIMARY);
   assign reach_event[8] = stores_live && u_dut.u_tag.fire && u_dut.u_tag.u_dec.give_up;
@@ -1352,8 +1374,8 @@ module dbl_formal_top
       (u_dut.u_tag.d_req_r.part == part_t'(1));
   assign reach_event[10] = stores_live && u_dut.u_tag.u_dec.dec_valid_nxt &&
       (u_dut.u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_PRIMARY) &&
-      u_dut.u_mshr.u_trk.hold_r[u_dut.u_tag.u_dec.dec_nxt.trk] &&
-      busy[u_dut.u_mshr.u_trk.fptr_r[u_dut.u_tag.u_dec.dec_nxt.trk]];
+      u_dut.u_mshr.u_ent.hold_r[u_dut.u_tag.u_dec.dec_nxt.ent] &&
+      busy[u_dut.u_mshr.u_ent.fptr_r[u_dut.u_tag.u_dec.dec_nxt.ent]];
 
   c_hit :
   cover property (@(posedge i_clk) reach_event[0]);

@@ -20,8 +20,8 @@ module dbl_tag_bound_top
 
   // Regions, locks and tracker search
   input bitmap_t [PARTITIONS-1:0] i_part_bitmap,
-  input logic    [  TRACKERS-1:0] i_lock_valid,
-  input fptr_t   [  TRACKERS-1:0] i_lock_fptr,
+  input logic    [MISS_ENTRIES-1:0] i_lock_valid,
+  input fptr_t   [MISS_ENTRIES-1:0] i_lock_fptr,
   input search_t                  i_search,
 
   // Victim draw
@@ -46,13 +46,13 @@ module dbl_tag_bound_top
 
   // Trackers and outputs
   input logic i_alloc_ok,
-  input trk_t i_alloc_trk,
+  input ent_t i_alloc_ent,
   input logic i_rcmd_ready,
   input logic i_dcmd_ready,
 
   // Maintenance port
-  input maint_op_t [1:0] i_maint,
-  input logic            i_maint_retire
+  input maint_op_t [MAINT_OPS-1:0] i_maint,
+  input retire_t                   i_maint_retire
 );
 
   // ---------------------------------------------------------------------------
@@ -74,9 +74,9 @@ module dbl_tag_bound_top
   logic                   search_valid;
   addr_t                  search_addr;
   logic                   search_replay;
-  trk_t                   search_trk;
+  ent_t                   search_ent;
   logic    [         1:0] search_gen;
-  logic    [TRACKERS-1:0] search_pin;
+  logic    [MISS_ENTRIES-1:0] search_pin;
   part_t                  draw_part;
   logic                   draw_take;
   logic                   reloc_idx_valid;
@@ -121,7 +121,7 @@ module dbl_tag_bound_top
       .o_search_valid    (search_valid),
       .o_search_addr     (search_addr),
       .o_search_replay   (search_replay),
-      .o_search_trk      (search_trk),
+      .o_search_trk      (search_ent),
       .o_search_gen      (search_gen),
       .i_search          (i_search),
       .o_search_pin      (search_pin),
@@ -155,7 +155,7 @@ module dbl_tag_bound_top
       .o_move_dom        (move_dom),
       .i_move_done       (i_move_done),
       .i_alloc_ok        (i_alloc_ok),
-      .i_alloc_trk       (i_alloc_trk),
+      .i_alloc_trk       (i_alloc_ent),
       .o_dec_valid       (dec_valid),
       .o_dec             (dec),
       .o_rcmd_valid      (rcmd_valid),
@@ -232,11 +232,11 @@ module dbl_tag_bound_top
 
   a_replay_primary :
   assert property (@(posedge i_clk) !(rst_n && replay_new) || (u_tag.u_dec.dec_valid_nxt &&
-      (u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_PRIMARY) && (u_tag.u_dec.dec_nxt.trk == u_tag.d_req_r.trk)));
+      (u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_PRIMARY) && (u_tag.u_dec.dec_nxt.ent == u_tag.d_req_r.ent)));
 
   a_primary_own :
   assert property (@(posedge i_clk) !(rst_n && dec_primary) || (u_tag.is_replay &&
-      (u_tag.u_dec.dec_nxt.trk == u_tag.d_req_r.trk)));
+      (u_tag.u_dec.dec_nxt.ent == u_tag.d_req_r.ent)));
 
   c_give_up :
   cover property (@(posedge i_clk) rst_n && u_tag.u_dec.give_up && fire);
