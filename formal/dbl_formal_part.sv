@@ -22,6 +22,7 @@ module dbl_formal_part
     input fptr_t i_install_fptr,
     input logic  i_draw_try,
     input logic  i_miss_fill,
+    input logic  i_hit_access,
     input logic  i_d_first,
     input logic  i_d_hit,
     input logic  i_idx_valid,
@@ -215,10 +216,12 @@ module dbl_formal_part
     // ranks and the pick stay inside the decision's current bitmap.
     assign conf_owner_ok = !((i_conf_state != CONF_IDLE) || i_conf_done) || i_d_valid;
 
-    // The running engine's miss still draws, and its partition owns regions
+    // The running engine's operation still draws, and its partition owns
+    // regions. A re-read may turn the held miss into a hit, which waits for
+    // the engine, so hits are allowed here.
     assign split_owned = !SCRIPT || ((i_script_regions != '0) && (i_script_regions != '1));
     assign conf_hold_ok = (i_conf_state == CONF_IDLE) || !split_owned ||
-        (i_miss_fill && !i_d_empty && !i_d_first && (own_bitmap != '0));
+        ((i_miss_fill || i_hit_access) && !i_d_empty && !i_d_first && (own_bitmap != '0));
 
     // A known draw that found regions still has them, because a partition
     // of the script never loses its last region.

@@ -1292,6 +1292,7 @@ module dbl_formal_top
     .i_install_fptr    (u_dut.u_tag.dec_fptr),
     .i_draw_try        (u_dut.u_tag.u_dec.draw_try),
     .i_miss_fill       (u_dut.u_tag.sel_miss_fill),
+    .i_hit_access      (u_dut.u_tag.u_dec.sel_hit_read || u_dut.u_tag.u_dec.sel_hit_write),
     .i_d_first         (u_dut.u_tag.d_first_r),
     .i_d_hit           (u_dut.u_tag.d_hit_r),
     .i_idx_valid       (u_dut.idx_valid),

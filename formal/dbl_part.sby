@@ -52,7 +52,10 @@ cut_reach: chformal -cover -remove c:* c:u_part.* %d
 reach: chformal -cover -remove c:* c:u_part.* %d
 free_bitmap: cutpoint w:u_dut.part_bitmap
 free_bitmap: chformal -remove c:u_part.g_invariants.* c:u_dut.u_repl.u_draw.u_check.*
-cut_induct: chformal -assert2assume c:u_part.g_checks.a_conf_miss c:u_part.g_checks.g_scope.a_scope_split
+# A hit that appears while the conflict engine runs waits for it, so the
+# induction needs no assumption on the engine
+cut_induct: chformal -remove c:u_part.g_checks.a_conf_miss
+cut_induct: chformal -assert2assume c:u_part.g_checks.g_scope.a_scope_split
 # Lookups of every partition are proved, so the scope of the script domains
 # is not assumed
 cut_induct: chformal -remove c:u_part.g_checks.g_scope.a_scope_parts c:u_part.g_invariants.g_script.a_inv_parts
