@@ -17,14 +17,16 @@ Harness                            Design under check                           
 =================================  =================================================================================================  =======================================================
 
 The formal size (``DBL_CFG_FORMAL``) has two skews of 4 sets and 3 ways, 16
-data entries, 4 trackers, 2 write-back entries and 8 pool slots. The RTL is
+data entries, 6 miss entries, 4 trackers, 2 write-back entries and 8 pool
+slots. The RTL is
 read with ``read_slang``, which defines ``SYNTHESIS``, so the concurrent
 assertions of the RTL are compiled out and take part in no run. Every
 property of the harnesses is a clocked ``assert property`` of one Boolean
 expression, and checks over a whole store are formed in ``always_comb``
 blocks and asserted as one flag. The harnesses read internal state by
 hierarchical reference, so a renamed register of the tag stage, the draw
-unit, the install engine or the trackers breaks their elaboration.
+unit, the install engine or the miss entries (``u_mshr.u_ent``) breaks their
+elaboration.
 
 1.1 Slice harness
 -----------------
@@ -245,9 +247,10 @@ Cut signals                                                     Replaced unit ou
 
 The cut proofs take checks of ``dbl_formal_part`` as assumptions
 (``chformal -assert2assume``). ``a_conf_miss`` removes behaviour that only
-the free tag data gives, ``a_scope_parts`` restates what the script's domains
-give the index unit, and ``a_scope_split`` limits the scope of the proof. The
-table below gives them.
+the free tag data gives and is assumed by the bounded cut runs only,
+``a_scope_parts`` restates what the script's domains give the index unit,
+and ``a_scope_split`` limits the scope of the proof. The table below gives
+them.
 
 =================  ===========================================================================================
 Assumption         Statement
@@ -265,19 +268,15 @@ drops ``a_scope_parts`` and the invariant ``a_inv_parts`` that rests on it,
 and adds ``a_inv_empty`` (section 5.3). ``quiet_bmc`` and ``cut_reach`` still
 assume ``a_scope_parts``.
 
-``a_conf_miss`` is not proved on the slice. With free tag data a re-read
-after a tag write can turn the held miss into a hit, and the decision then
-fires as a hit while the conflict engine still runs. On the slice a re-read
-cannot bring the request's own line into its sets, because an install of
-that line in flight would have made the request merge, but a proof of this
-needs the tracker search and the stores, which the cut leaves free.
-``a_conf_miss`` is asserted on the uncut slice by ``safety`` to depth 28 in
-the reset configuration, by ``bmc`` to depth 20 with both partitions, and by
-``dbl_props`` in simulation. A run on a copy of the RTL in which the decision
-waits for the engine whatever its outcome (``conf_wait`` of ``dbl_tag``
-raised while ``conf_busy``) proved ``cut_induct`` without ``a_conf_miss``,
-with ``a_inv_conf_hold`` widened to read and write hits. That change is not
-in the RTL. ``a_scope_split`` is a limit of the proof, not a fact of the
+The unbounded proof (``cut_induct``) does not assume ``a_conf_miss``. The
+decision of ``dbl_tag`` is held while the conflict engine runs, whatever the
+engine's outcome (``conf_wait`` of ``dbl_tag_dec``), so a re-read that turns
+the held miss into a hit only delays the hit until the engine is done. The
+invariant ``a_inv_conf_hold`` therefore allows a read or write hit as well as
+a miss that installs while the engine runs. ``a_conf_miss`` is still asserted
+on the uncut slice by ``safety`` to depth 28 in the reset configuration and by
+``bmc`` to depth 20 with both partitions, and it is assumed by ``quiet_bmc``
+and ``cut_reach``. ``a_scope_split`` is a limit of the proof, not a fact of the
 slice. A split with an empty partition is checked only by ``quiet_bmc`` and
 ``free_bitmap``, which are bounded.
 
@@ -364,7 +363,7 @@ Cover                       Module       ``REACH``  Event
 ``c_move``                  ``u_part``              The install engine takes a relocation move.
 ``c_watch_answer``          ``u_bound``             The watched request is answered.
 ``c_watch_loaded``          ``u_bound``             The watched request is taken while two or more other requests are open.
-``c_watch_trackers_full``   ``u_bound``             The watched request is taken while all four trackers are active.
+``c_watch_entries_full``    ``u_bound``             The watched request is taken while all six miss entries are active.
 ``c_watch_replay_primary``  ``u_bound``             The watched request misses on replay and becomes its tracker's primary.
 ``c_watch_give_up``         ``u_bound``             The watched request is served uncached after four locked draws.
 ==========================  ===========  =========  ==============================================================================
@@ -445,7 +444,7 @@ properties 1 to 4 add no solver work to them.
 ===============  =========================================================================================================  =====================================================  ======================================================================
 Task             Asserted                                                                                                   Assumed                                                Removed
 ===============  =========================================================================================================  =====================================================  ======================================================================
-``cut_induct``   ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, invariants                                      ``a_conf_miss``, ``a_scope_split``                     ``a_scope_parts``, ``a_inv_parts``
+``cut_induct``   ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, invariants                                      ``a_scope_split``                                      ``a_conf_miss``, ``a_scope_parts``, ``a_inv_parts``
 ``bmc``          ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, ``a_conf_miss``, ``a_scope_parts``, invariants                                                         ``a_scope_split``
 ``quiet_bmc``    ``a_conf_quiet``                                                                                           ``a_conf_miss``, ``a_scope_parts``                     invariants, ``a_draw_region``, ``a_install_region``, ``a_scope_split``
 ``free_bitmap``  ``a_draw_region``, ``a_install_region``                                                                    ``a_conf_quiet``                                       invariants, ``a_conf_miss``
@@ -575,7 +574,7 @@ at the three sizes without a depth limit. On the slice one run of
 ``cut_induct`` proved the property without a depth limit on the cut model of
 section 2.5, for every install kind of section 3.2 and for lookups of every
 partition, under the register script with a split that leaves regions to
-both partitions, and under the unproved assumption ``a_conf_miss``. The
+both partitions. The
 induction adds the three invariants of ``dbl_draw_check`` (section 1.3) and
 those of the table below. None constrains the tag and metadata stores, the
 trackers or the memory model.
@@ -589,7 +588,7 @@ Invariant                Statement
 ``a_inv_draw_next``      As ``a_inv_draw_head`` for the word behind the head.
 ``a_inv_empty``          With a split that leaves both partitions regions, a decision whose draw is known and found regions is of a partition that still owns regions.
 ``a_inv_conf_owner``     While the conflict engine runs or holds a result, the decision stage holds an operation.
-``a_inv_conf_hold``      With a split that leaves both partitions regions, while the conflict engine runs the decision is past its first cycle, is a miss that installs, and its empty flag is clear and its partition owns regions.
+``a_inv_conf_hold``      With a split that leaves both partitions regions, while the conflict engine runs the decision is past its first cycle, is a miss that installs or a read or write hit, and its empty flag is clear and its partition owns regions.
 ``a_inv_conf_state``     A result is held only in the idle state, and the drain and relocation states occur only during relocation attempts.
 ``a_inv_conf_mask``      From the count to the select state of a conflict choice, every masked candidate's entry lies in the current bitmap of the decision's partition.
 ``a_inv_conf_rank``      From the pick state on, every candidate's rank is the number of masked candidates before it, the count is the number of masked candidates, and in the select state the pick is below the count.
@@ -727,7 +726,7 @@ No.  Status
 1    Bounded on the slice, depth 34 (``deep``) and 28 in the CI set (``safety``), past the first hit and the first eviction of a valid entry. No counterexample. Not proved.
 2    Bounded as property 1. No counterexample. Not proved.
 3    Bounded as property 1. No counterexample. Hits are reachable from step 24 and replayed hits by step 30.
-4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind and lookups of every partition (``part_cut_induct``, CI set), under the register script with both partitions owning regions and the unproved assumption ``a_conf_miss``. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
+4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind and lookups of every partition (``part_cut_induct``, CI set), under the register script with both partitions owning regions. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
 5    Redraw and replay terms proved on the tag stage. Bounded on the slice at M = 1 for the first request only (``BOUND`` = 24, depth 33). Under load the first request already exceeds 32 cycles (``loaded``, step 41), and no run reached the depth of a request's derived bound. Not proved, and not bounded for a loaded slice.
 ===  ============================================================================================================================================================================================================================================================================================================================================================================================================================================================
 
@@ -816,9 +815,8 @@ The following was not run or not proved:
 * Properties 1 to 3 are bounded only. The induction fails in ``a_inv_lock``
   and ``a_inv_tracker`` (section 5.2), property 2 lacks the invariants it
   needs, and ``abc pdr`` gave no result.
-* Property 4 on the slice rests on ``a_conf_miss``, which is checked only to
-  depth 28 and in simulation. A change of ``conf_wait`` in ``dbl_tag`` would
-  make it unnecessary (section 2.5). Splits with an empty partition and writes
+* Property 4 on the slice is proved only for splits that leave both
+  partitions regions (``a_scope_split``). Splits with an empty partition and writes
   of ``PART_REGIONS`` under traffic are bounded only. An install after a
   relocation was not reached by any trace, and the slice makes no relocation
   without a write of ``MODE``.
