@@ -63,7 +63,15 @@ module dbl_props
   input  logic                            i_rsp_valid,
   input  logic                            i_rsp_ready,
   input  logic                            i_rsp_last,
-  input  id_t                             i_rsp_id
+  input  id_t                             i_rsp_id,
+
+  // Tracker quota
+  input  logic [PARTITIONS-1:0][TRK_W:0]  i_part_min,
+  input  logic [MISS_ENTRIES-1:0]         i_ar_req,
+  input  part_t [MISS_ENTRIES-1:0]        i_ar_part,
+  input  logic [PARTITIONS-1:0][TRK_W:0]  i_trk_held,
+  input  logic [TRK_W:0]                  i_trk_free,
+  input  logic [PARTITIONS-1:0]           i_trk_quota
 );
 
   localparam int unsigned LOCS      = SKEWS * SETS * WAYS;
@@ -279,6 +287,55 @@ module dbl_props
   end
 
   // ---------------------------------------------------------------------------
+  // Tracker quota
+  // ---------------------------------------------------------------------------
+
+  // A raised minimum cannot take back trackers already bound, so the quota
+  // checks wait after a change of the minimums until every tracker is free.
+  localparam int unsigned QUOTA_SUM_W = TRK_W + 1 + PART_W;
+
+  logic [PARTITIONS-1:0][TRK_W:0] quota_min_r;
+  logic                           quota_settled_r;
+  logic                           quota_settled;
+  logic [QUOTA_SUM_W-1:0]         trk_reserve;
+  logic [PARTITIONS-1:0]          trk_refused;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quota_min_r     <= '0;
+      quota_settled_r <= 1'b1;
+    end else begin
+      quota_min_r     <= i_part_min;
+      quota_settled_r <= quota_settled;
+    end
+  end
+
+  assign quota_settled = (quota_min_r == i_part_min) &&
+      (quota_settled_r || (32'(i_trk_free) == TRACKERS));
+
+  // Trackers owed to partitions below their minimum, and partitions below
+  // their minimum refused a tracker while another holds more than its own
+  always_comb begin
+    logic [PARTITIONS-1:0] waiting;
+    logic [PARTITIONS-1:0] above;
+    trk_reserve = '0;
+    waiting     = '0;
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      if (i_ar_req[e]) waiting[i_ar_part[e]] = 1'b1;
+    end
+    for (int p = 0; p < PARTITIONS; p++) begin
+      above[p] = i_trk_held[p] > i_part_min[p];
+      if (i_trk_held[p] < i_part_min[p]) begin
+        trk_reserve += QUOTA_SUM_W'(i_part_min[p] - i_trk_held[p]);
+      end
+    end
+    for (int p = 0; p < PARTITIONS; p++) begin
+      trk_refused[p] = waiting[p] && (i_trk_held[p] < i_part_min[p]) &&
+          ((above & ~(PARTITIONS'(1) << p)) != '0) && !i_trk_quota[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
@@ -329,6 +386,16 @@ module dbl_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_conf_busy |-> !i_dec_hit)
   else $error("dbl_props: conflict decision turned into a hit while the engine ran");
 
+  a_trk_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quota_settled |->
+      QUOTA_SUM_W'(i_trk_free) >= trk_reserve)
+  else $error("dbl_props: free trackers below the unmet minimums");
+
+  a_trk_no_starve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quota_settled && (trk_refused != '0)
+      |=> !quota_settled || ((trk_refused & $past(trk_refused)) == '0))
+  else $error("dbl_props: partition below its minimum refused a tracker twice in a row");
+
   a_answer_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) id_age_ok)
   else $error("dbl_props: an open request ID had no answer for %0d cycles", RESPONSE_BOUND);
@@ -378,5 +445,11 @@ bind dbl_top dbl_props u_props (
   .i_rsp_valid       (o_rsp_valid),
   .i_rsp_ready       (i_rsp_ready),
   .i_rsp_last        (o_rsp_last),
-  .i_rsp_id          (o_rsp_id)
+  .i_rsp_id          (o_rsp_id),
+  .i_part_min        (part_min),
+  .i_ar_req          (u_mshr.u_ent.u_read.i_ar_req),
+  .i_ar_part         (u_mshr.u_ent.u_read.i_part),
+  .i_trk_held        (u_mshr.u_ent.u_read.held_r),
+  .i_trk_free        (u_mshr.u_ent.u_read.free_r),
+  .i_trk_quota       (u_mshr.u_ent.u_read.quota)
 );

@@ -1,0 +1,38 @@
+# =============================================================================
+# dbl_quota.sby
+# Tracker quota proof of the read issue unit
+# =============================================================================
+
+[tasks]
+prove
+counts
+bmc
+reach
+
+[options]
+prove: mode prove
+counts: mode prove
+bmc: mode bmc
+bmc: depth 14
+reach: mode cover
+reach: depth 12
+timeout 1800
+
+[engines]
+prove: abc pdr
+counts: abc pdr
+bmc: abc bmc3
+reach: smtbmc yices
+
+[script]
+read_slang -f quota.f --top dbl_quota_formal_top
+prep -top dbl_quota_formal_top
+# The counts, the age order and the reserve without the wait check
+counts: chformal -remove c:u_read.u_quota_check.a_quota_no_starve
+
+[files]
+quota.f
+rtl/dbl_pkg.sv                  ../rtl/dbl_pkg.sv
+rtl/dbl_mshr_read.sv            ../rtl/dbl_mshr_read.sv
+formal/dbl_quota_check.sv       dbl_quota_check.sv
+formal/dbl_quota_formal_top.sv  dbl_quota_formal_top.sv
