@@ -132,6 +132,37 @@ Reset is low in the first cycle only. The harness counts the draw tries of
 the held operation and checks the redraw and replay rules of property 5
 (section 3.1) whatever the rest of the slice does.
 
+1.5 Tracker quota harness
+-------------------------
+
+``dbl_quota_formal_top`` (``formal/dbl_quota_formal_top.sv``, file list
+``formal/quota.f``) holds the read issue unit ``dbl_mshr_read``, which binds
+trackers to miss entries at AR issue. Every input is free in every cycle:
+the entries that ask for a read and their partitions, the AR handshake and
+the read beats. Two assumptions restrict them. The minimums and maximums are
+constants of the trace that follow the register rules (every maximum from 1
+to ``TRACKERS`` and at least its minimum, the minimums summing to at most
+``TRACKERS - 1``), and a read beat names a bound tracker. The checker module
+``dbl_quota_check`` (``formal/dbl_quota_check.sv``) is bound into every
+``dbl_mshr_read`` by a ``bind`` statement and holds the assertions of the
+table below. Its checks wait after a change of a minimum until every tracker
+is free, because a raised minimum cannot take back bound trackers.
+
+=====================  ============================================================================================================================================
+Assertion              Statement
+=====================  ============================================================================================================================================
+``a_quota_counts``     The free count and the counts per partition agree with the bound trackers and their partitions.
+``a_quota_order``      The waiting reads are in a strict age order, so an eligible read always has an oldest one to pick.
+``a_quota_flags``      A partition whose registered quota flag is set may take a tracker under the rule of the interface specification, section 8.2, on the current counts.
+``a_quota_reserve``    The free trackers are at least the sum over all partitions of their unmet minimums.
+``a_quota_no_starve``  A partition below its minimum with a read waiting is refused a tracker in at most one cycle in a row while another partition holds more than its own minimum.
+=====================  ============================================================================================================================================
+
+``a_quota_no_starve`` is the property of the design review, item V3, at the
+formal size. It allows one refusal, because the quota flags are registered
+from the counts of the cycle before and a partition that has just fallen
+below its minimum is seen there only one cycle later.
+
 2. Abstractions
 ===============
 
@@ -716,7 +747,32 @@ depth that reaches a request's bound. The interface specification states no
 response bound for a request, so the figure of the derivation above is the
 only one checked against.
 
-5.5 Status
+5.5 Tracker quota
+-----------------
+
+The runs of ``dbl_quota.sby`` were made on ``dbl_mshr_read`` of the miss
+entry design, before it was merged with the other units. The table below
+gives them.
+
+==========  ===============================================================  ===============  =====
+Task        Result                                                           Engine           Time
+==========  ===============================================================  ===============  =====
+``counts``  Proved (all but ``a_quota_no_starve``)                           smtbmc yices     120 s
+``prove``   Fails at step 5 in ``a_quota_no_starve``                         abc pdr          28 s
+``bmc``     Fails at step 10, the same partition refused in seven cycles     abc bmc3         139 s
+==========  ===============================================================  ===============  =====
+
+The failure is a fault of the quota, not of the check. A partition with a
+minimum and maximum of 1 whose tracker has just been freed is refused while
+reads of other partitions bind in every cycle. After a bind the unit uses
+flags computed for a bind of the partition itself, which need its count plus
+one below its maximum, so the partition is held off for as long as the other
+partitions keep binding, and those hold more than their minimums meanwhile.
+The interface specification, section 8.2, lets a partition below its
+minimum take any free tracker. ``counts`` shows that the free trackers never
+fall below the unmet minimums, so a tracker is free in every refused cycle.
+
+5.6 Status
 ----------
 
 The table below sums up the status of the properties on this RTL.
@@ -728,6 +784,7 @@ No.  Status
 2    Bounded as property 1. No counterexample. Not proved.
 3    Bounded as property 1. No counterexample. Hits are reachable from step 24 and replayed hits by step 30.
 4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind and lookups of every partition (``part_cut_induct``, CI set), under the register script with both partitions owning regions and the unproved assumption ``a_conf_miss``. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
+V3   Counts, age order and reserve proved on ``dbl_mshr_read`` (``quota_counts``). The wait property fails (``quota_prove``, step 5), a fault of the quota flags after a bind.
 5    Redraw and replay terms proved on the tag stage. Bounded on the slice at M = 1 for the first request only (``BOUND`` = 24, depth 33). Under load the first request already exceeds 32 cycles (``loaded``, step 41), and no run reached the depth of a request's derived bound. Not proved, and not bounded for a loaded slice.
 ===  ============================================================================================================================================================================================================================================================================================================================================================================================================================================================
 
@@ -754,6 +811,8 @@ Assertion               Size    Check
 ``a_install_region``    all     As ``a_install_region`` of the slice harness, on every install that fires, conflict choices included.
 ``a_move_free``         all     As ``a_move_free`` of the slice harness.
 ``a_conf_miss``         all     While the conflict engine is busy, the decision is not a hit.
+``a_trk_reserve``       all     As ``a_quota_reserve``, on ``dbl_mshr_read`` of the slice.
+``a_trk_no_starve``     all     As ``a_quota_no_starve``, on ``dbl_mshr_read`` of the slice.
 ``a_answer_id``         all     While a request of an ID is open, a response of that ID ends within ``RESPONSE_BOUND`` cycles in which the response channel could move.
 ``a_answer_gap``        all     While a request is open, a response ends within ``RESPONSE_BOUND`` cycles in which the response channel could move.
 ======================  ======  =================================================================================================================================================

@@ -12,6 +12,7 @@ reach
 [options]
 prove: mode prove
 counts: mode prove
+counts: depth 3
 bmc: mode bmc
 bmc: depth 14
 reach: mode cover
@@ -20,7 +21,7 @@ timeout 1800
 
 [engines]
 prove: abc pdr
-counts: abc pdr
+counts: smtbmc yices
 bmc: abc bmc3
 reach: smtbmc yices
 
