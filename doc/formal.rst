@@ -511,6 +511,10 @@ Run                  Result                                Time
 ``formal_safety``    Bounded, depth 28, no counterexample  181 s
 ===================  ====================================  =====
 
+The two runs of ``dbl_quota.sby`` in the set, ``quota_counts`` and
+``quota_prove``, took 120 s and 28 s on their own (section 5.5), and
+``quota_prove`` fails until the quota fault is fixed.
+
 With every run side by side (``make -j8``, as CI runs it) the target takes
 as long as its longest run, ``formal_safety``, which took 92 to 446 s in the
 runs of this release depending on the load. ``part_cut_induct`` took 83 to
