@@ -10,13 +10,13 @@ FORMAL_TIMEOUT ?= 3600
 # holds the longer runs of formal-deep.
 FORMAL_RUNS      := dbl_draw:formal dbl_draw:layout dbl_draw:full \
                     dbl_formal:safety dbl_bound:tag dbl_part:cut_induct \
-                    dbl_quota:counts dbl_quota:prove
+                    dbl_quota:counts
 FORMAL_DEEP_RUNS := dbl_formal:reach_hit dbl_formal:reach_evict \
                     dbl_formal:reach_writeback dbl_formal:reach_release \
                     dbl_formal:reach_replay_hit dbl_formal:deep \
                     dbl_bound:reach dbl_bound:bound \
                     dbl_part:bmc dbl_part:quiet_bmc dbl_part:free_bitmap \
-                    dbl_quota:bmc
+                    dbl_quota:prove dbl_quota:bmc
 
 formal_name = $(patsubst dbl_%,%,$(firstword $(subst :, ,$(1))))_$(lastword $(subst :, ,$(1)))
 formal_run  = $(strip $(foreach run,$(FORMAL_RUNS) $(FORMAL_DEEP_RUNS), \
