@@ -640,6 +640,7 @@ module dbl_formal_top
       int unsigned count;
       maint_op_t   last;
       logic        group_retire;
+      meta_t       meta_new;
       inv_pend_ok = 1'b1;
       count       = 32'(retiring);
 
@@ -649,14 +650,21 @@ module dbl_formal_top
         p            = head + PEND_PTR_W'(g);
         group_retire = (g == 0) ? u_dut.u_repl.u_exec.maint_retire_r : u_dut.u_repl.u_exec.pair_retire_r;
         last         = u_dut.maint[2*g+1].valid ? u_dut.maint[2*g+1] : u_dut.maint[2*g];
+        // The paired command writes its metadata at the edge of its tag writes
+        if (g == 0) begin
+          meta_new = meta_at[u_dut.u_tag.pend_q[p].busy];
+        end else begin
+          meta_new = u_dut.u_repl.u_exec.meta_write_data;
+          meta_new.valid &= u_dut.u_repl.meta_write &&
+              (u_dut.u_repl.meta_write_fptr == u_dut.u_tag.pend_q[p].busy);
+        end
         if (group_retire) begin
           inv_pend_ok &= u_dut.u_tag.pend_valid_r[p] && last.valid && last.write &&
               (last.loc == u_dut.u_tag.pend_q[p].loc) &&
               (u_dut.u_tag.pend_q[p].claim ?
                   (last.wdata.valid && (last.wdata.fptr == u_dut.u_tag.pend_q[p].busy) &&
-                   meta_at[u_dut.u_tag.pend_q[p].busy].valid &&
-                   (meta_at[u_dut.u_tag.pend_q[p].busy].rptr == last.loc)) :
-                  (!last.wdata.valid && !meta_at[u_dut.u_tag.pend_q[p].busy].valid));
+                   meta_new.valid && (meta_new.rptr == last.loc)) :
+                  (!last.wdata.valid && !meta_new.valid));
         end
       end
       inv_pend_ok &= !u_dut.u_repl.u_exec.pair_retire_r || u_dut.u_repl.u_exec.maint_retire_r;
