@@ -5,16 +5,17 @@ Dibbler-LLC Slice Formal Verification
 1. Harnesses
 ============
 
-The formal checks run on three harnesses under SymbiYosys. The table below
+The formal checks run on four harnesses under SymbiYosys. The table below
 lists them with the run files that read them.
 
-=================================  =================================================================================================  =======================================================
-Harness                            Design under check                                                                                 Run files
-=================================  =================================================================================================  =======================================================
-``formal/dbl_formal_top.sv``       The whole slice (``dbl_top``) at the formal size                                                   ``dbl_formal.sby``, ``dbl_part.sby``, ``dbl_bound.sby``
-``formal/dbl_draw_formal_top.sv``  The victim draw unit (``dbl_repl_draw``) with its generator, at the formal, layout and full sizes  ``dbl_draw.sby``
-``formal/dbl_tag_bound_top.sv``    The tag stage (``dbl_tag``) with its RAM, compare and conflict units                               ``dbl_bound.sby``
-=================================  =================================================================================================  =======================================================
+==================================  =================================================================================================  =======================================================
+Harness                             Design under check                                                                                 Run files
+==================================  =================================================================================================  =======================================================
+``formal/dbl_formal_top.sv``        The whole slice (``dbl_top``) at the formal size                                                   ``dbl_formal.sby``, ``dbl_part.sby``, ``dbl_bound.sby``
+``formal/dbl_draw_formal_top.sv``   The victim draw unit (``dbl_repl_draw``) with its generator, at the formal, layout and full sizes  ``dbl_draw.sby``
+``formal/dbl_tag_bound_top.sv``     The tag stage (``dbl_tag``) with its RAM, compare and conflict units                               ``dbl_bound.sby``
+``formal/dbl_quota_formal_top.sv``  The read issue unit (``dbl_mshr_read``), which binds trackers at AR issue                          ``dbl_quota.sby``
+==================================  =================================================================================================  =======================================================
 
 The formal size (``DBL_CFG_FORMAL``) has two skews of 4 sets and 3 ways, 16
 data entries, 6 miss entries, 4 trackers, 2 write-back entries and 8 pool
@@ -460,6 +461,10 @@ File                Task                                                        
 ``dbl_bound.sby``   ``bound``                                                               slice, M = 1, ``BOUND`` = 24                 smtbmc bitwuzla  BMC, depth 33               ``formal-deep``
 ``dbl_bound.sby``   ``loaded``                                                              slice, lean, M = 1, ``BOUND`` = 40           abc bmc3         BMC, depth 52               by hand
 ``dbl_formal.sby``  ``reach_primary_busy``                                                  slice, lean, ``REACH`` = 11                  abc bmc3         witness, depth 40           by hand
+``dbl_quota.sby``   ``counts``                                                              read issue unit                              smtbmc yices     k-induction, depth 3        ``formal``
+``dbl_quota.sby``   ``prove``                                                               read issue unit                              abc pdr          prove                       ``formal-deep``
+``dbl_quota.sby``   ``bmc``                                                                 read issue unit                              abc bmc3         BMC, depth 14               ``formal-deep``
+``dbl_quota.sby``   ``reach``                                                               read issue unit                              smtbmc yices     cover, depth 12             by hand
 ==================  ======================================================================  ===========================================  ===============  ==========================  ===============
 
 ``safety`` and ``deep`` assert properties 1 to 3 and, in the reset
@@ -493,31 +498,29 @@ step 12 on (``skip``).
 5.1 CI set
 ----------
 
-The CI set was last run with ``make -j3 formal`` on this RTL and harness,
-three runs side by side on the shared 8-thread machine, under a one-minute
-load of about 20 to 40. The whole target took about 4.5 minutes. The table
-below gives its lines. The times are wall-clock times and include the model
-build, which is most of the time of a run on ``abc`` up to depth 28.
+The CI set was last run with ``make -j6 formal`` on this RTL and harness,
+under a one-minute load of about 15 on the shared 8-thread machine. The whole
+target took about 3.7 minutes. The table below gives its lines. The times
+are wall-clock times and include the model build, which is most of the time
+of a run on ``abc`` up to depth 28.
 
 ===================  ====================================  =====
 Run                  Result                                Time
 ===================  ====================================  =====
-``bound_tag``        Proved                                9 s
-``draw_layout``      Proved                                75 s
-``draw_formal``      Proved                                78 s
-``draw_full``        Proved                                79 s
-``part_cut_induct``  Proved                                82 s
-``formal_safety``    Bounded, depth 28, no counterexample  181 s
+``bound_tag``        Proved                                12 s
+``draw_formal``      Proved                                40 s
+``draw_full``        Proved                                48 s
+``draw_layout``      Proved                                48 s
+``part_cut_induct``  Proved                                76 s
+``quota_counts``     Proved                                133 s
+``formal_safety``    Bounded, depth 28, no counterexample  185 s
 ===================  ====================================  =====
-
-The two runs of ``dbl_quota.sby`` in the set, ``quota_counts`` and
-``quota_prove``, took 120 s and 28 s on their own (section 5.5), and
-``quota_prove`` fails until the quota fault is fixed.
 
 With every run side by side (``make -j8``, as CI runs it) the target takes
 as long as its longest run, ``formal_safety``, which took 92 to 446 s in the
-runs of this release depending on the load. ``part_cut_induct`` took 83 to
-260 s after the change of section 2.5, against 140 to 224 s before it.
+runs of this release depending on the load. ``part_cut_induct`` took 57 to
+76 s without ``a_conf_miss``. With ``a_conf_miss`` assumed, its induction
+step was still open after 4 minutes on this RTL and was stopped.
 Before the bound checker was limited to the bound runs, the induction step
 of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes.
 
@@ -525,13 +528,15 @@ of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes.
 ---------------------------
 
 Properties 1 to 3 are bounded on the slice, not proved. The table below
-gives the runs of ``dbl_formal.sby`` on this RTL, made under a load of about
-10 to 14.
+gives the runs of ``dbl_formal.sby``. ``safety`` was run on this RTL. The
+other runs were made under a load of about 10 to 14 on the RTL before the
+miss entries and the paired maintenance cycle were merged, and were not
+repeated.
 
 ======================  ====================  ========================================  ===========
 Run                     Mode                  Result                                    Time
 ======================  ====================  ========================================  ===========
-``safety``              BMC, depth 28         No counterexample                         92 to 141 s
+``safety``              BMC, depth 28         No counterexample                         134 to 185 s
 ``deep``                BMC, depth 34         No counterexample                         402 s
 ``safety`` to depth 40  BMC                   Passed step 35, stopped after 17 minutes
 ``reach_hit``           witness               ``c_hit`` at step 24                      305 s
@@ -560,7 +565,7 @@ leaves properties 2 to 4 out.
 Invariant           Statement
 ==================  ====================================================================================================================================================================================================================================================================================================================================
 ``a_inv_quiet``     Before the tag clear is done nothing is in flight, the seq counter and the mark are 0, the cleared sets are invalid and, after the metadata clear, every metadata word is 0. The pointers of the three command queues agree with their counts.
-``a_inv_pend``      The pending list holds, from its head and in order, the install or invalidation whose last tag write is in the maintenance register, then every install and invalidation in the execute stage, the read stage, the command queue and the decision output register, with matching busy FPTR, claim and location and consecutive seqs.
+``a_inv_pend``      The pending list holds, from its head and in order, the install or invalidation whose last tag write is in the maintenance register, then that of the paired command (``pair_r``), then every install and invalidation in the execute stage, the read stage, the command queue and the decision output register, with matching busy FPTR, claim and location and consecutive seqs.
 ``a_inv_claim``     Claimed locations are empty and distinct, and busy FPTRs are distinct.
 ``a_inv_exec``      The metadata of the command in the execute stage matches its progress, and the victim or invalidated tag still names the entry until it is written.
 ``a_inv_engine``    The jobs of the execute stage agree with the command and its metadata, the words held by the read and execute stages equal the stored words, and invalid metadata is zero.
@@ -580,12 +585,18 @@ resolved (``i_resolved_valid`` of ``dbl_mshr_wait``), while its install is
 still on the pending list with a busy entry. The fault lies in the
 invariant, not in the RTL, and no property of the requirements fails in that
 trace. The invariant now allows a pending install's tracker in any phase
-until its mark arrives (``marked`` of ``dbl_mshr_trk``), and requires an
+until its mark arrives (``marked`` of ``dbl_mshr_ent``), and requires an
 entry that is not busy only of a holding tracker whose mark has arrived. The
 ``invariants`` run (BMC from reset) then passed step 20 without a
 counterexample and was stopped there. ``a_inv_quiet`` now also holds the
 region walker and the conflict engine idle before the tag RAM clear is done,
 because the induction started a walker lookup before it.
+
+The first form of ``a_inv_pend`` for the paired maintenance cycle failed at
+step 18 of the ``invariants`` run. The paired command writes its metadata at
+the same edge as its tag writes, so the metadata of the second retired entry
+is not yet stored in that cycle. The invariant now takes the metadata write
+of the install engine for that entry.
 
 The induction step then fails in ``a_inv_lock`` and ``a_inv_tracker`` at a
 replayed waiter that becomes the primary of a tracker (``DEC_REPLAY_PRIMARY``)
@@ -753,27 +764,20 @@ only one checked against.
 5.5 Tracker quota
 -----------------
 
-The runs of ``dbl_quota.sby`` were made on ``dbl_mshr_read`` of the miss
-entry design, before it was merged with the other units. The table below
-gives them.
+The table below gives the runs of ``dbl_quota.sby`` on ``dbl_mshr_read`` of
+this RTL, made beside other runs on the shared machine.
 
-==========  ===============================================================  ===============  =====
-Task        Result                                                           Engine           Time
-==========  ===============================================================  ===============  =====
-``counts``  Proved (all but ``a_quota_no_starve``)                           smtbmc yices     120 s
-``prove``   Fails at step 5 in ``a_quota_no_starve``                         abc pdr          28 s
-``bmc``     Fails at step 10, the same partition refused in seven cycles     abc bmc3         139 s
-==========  ===============================================================  ===============  =====
+==========  ========================================================  ===============  ======
+Task        Result                                                    Engine           Time
+==========  ========================================================  ===============  ======
+``counts``  Proved (all but ``a_quota_no_starve``)                    smtbmc yices     108 s
+``bmc``     Bounded, depth 14, no counterexample                      abc bmc3         197 s
+``prove``   Undecided, stopped without a counterexample or a proof    abc pdr          15 min
+==========  ========================================================  ===============  ======
 
-The failure is a fault of the quota, not of the check. A partition with a
-minimum and maximum of 1 whose tracker has just been freed is refused while
-reads of other partitions bind in every cycle. After a bind the unit uses
-flags computed for a bind of the partition itself, which need its count plus
-one below its maximum, so the partition is held off for as long as the other
-partitions keep binding, and those hold more than their minimums meanwhile.
-The interface specification, section 8.2, lets a partition below its
-minimum take any free tracker. ``counts`` shows that the free trackers never
-fall below the unmet minimums, so a tracker is free in every refused cycle.
+``a_quota_no_starve`` is therefore bounded at depth 14 and not proved.
+``quota_prove`` and ``quota_bmc`` belong to ``formal-deep``, because neither
+fits the time of the CI set, and ``quota_counts`` is in the CI set.
 
 5.6 Status
 ----------
@@ -787,7 +791,7 @@ No.  Status
 2    Bounded as property 1. No counterexample. Not proved.
 3    Bounded as property 1. No counterexample. Hits are reachable from step 24 and replayed hits by step 30.
 4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind and lookups of every partition (``part_cut_induct``, CI set), under the register script with both partitions owning regions. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
-V3   Counts, age order and reserve proved on ``dbl_mshr_read`` (``quota_counts``). The wait property fails (``quota_prove``, step 5), a fault of the quota flags after a bind.
+V3   Counts, age order, flags and reserve proved on ``dbl_mshr_read`` (``quota_counts``, CI set). The wait property ``a_quota_no_starve`` is bounded to depth 14 (``quota_bmc``) with no counterexample and not proved.
 5    Redraw and replay terms proved on the tag stage. Bounded on the slice at M = 1 for the first request only (``BOUND`` = 24, depth 33). Under load the first request already exceeds 32 cycles (``loaded``, step 41), and no run reached the depth of a request's derived bound. Not proved, and not bounded for a loaded slice.
 ===  ============================================================================================================================================================================================================================================================================================================================================================================================================================================================
 
@@ -863,6 +867,15 @@ fired once the flag showed the empty bitmap. The engine now starts only once
 the decision has its own draw (``a_conf_known``), and the decision does not
 fire while the engine runs (``a_conf_quiet``).
 
+On the read issue unit before its last change, ``quota_prove`` failed at
+step 5 and ``quota_bmc`` at step 10 in ``a_quota_no_starve``. A partition
+with a minimum and maximum of 1 whose tracker had just been freed was
+refused while reads of other partitions bound in every cycle, because after
+a bind the unit used the flags computed for a bind of the partition itself.
+The unit now registers flags for the binding partition and for the others
+after a bind from below or above the binding partition's minimum, and
+``quota_bmc`` finds no counterexample to depth 14 (section 5.5).
+
 The induction invariant ``a_inv_tracker`` of the store harness is false on
 this RTL (section 5.2). The fault lies in the invariant, not in the RTL. No
 other assertion of properties 1 to 4 failed in any run on this RTL. The
@@ -887,6 +900,13 @@ The following was not run or not proved:
   of a loaded request's bound (section 5.4). No slice pass covers a request on
   the R3 or R7 path. No run was made with M above 1. The tracker side of R3
   has no harness. The interface specification states no response bound.
+* ``a_quota_no_starve`` is bounded to depth 14 only (section 5.5).
+* The store invariants of section 5.2 were carried over to the miss entries
+  and to the paired maintenance cycle, in which ``pair_r`` of the install
+  engine holds the tag writes of a second command and the tag stage retires
+  two pending entries. On this RTL the ``invariants`` run passed step 20
+  without a counterexample and was stopped there. The ``induct`` and ``pdr``
+  runs were not repeated.
 * The permutation of ``dbl_perm`` is not checked by these harnesses.
 * The RTL's own assertions take part in no formal run.
 * ``dbl_props`` was not run at the layout and full sizes.
