@@ -129,8 +129,9 @@ the draw proofs hold them for every input of the unit.
 ``dbl_tag_bound_top`` holds ``dbl_tag`` with ``dbl_tag_ram``, ``dbl_tag_cmp``
 and ``dbl_tag_conf`` (``formal/tag.f``), the RAM wrapper replaced as in
 section 2.1. Every other input of the stage is free in every cycle: lookups,
-modes, bitmaps, locks, the tracker search, the draw port, the relocation
-index, the install engine and tracker handshakes and the maintenance port.
+modes, bitmaps, locks, the miss-entry search, the draw port, the relocation
+index, the install engine and miss-entry handshakes and the maintenance port
+(four operations and a two-bit retire count).
 Reset is low in the first cycle only. The harness counts the draw tries of
 the held operation and checks the redraw and replay rules of property 5
 (section 3.1) whatever the rest of the slice does.
@@ -340,9 +341,9 @@ No.  Assertion               Harness  Expression
 5    ``a_tries_limit``       tag      No operation makes a fifth draw try.
 5    ``a_try_ends``          tag      A draw try either fires or redraws, and it redraws only before the fourth try.
 5    ``a_give_up_fires``     tag      The fourth locked draw fires an uncached decision without an install.
-5    ``a_replay_no_merge``   tag      A replay never merges into a tracker.
-5    ``a_replay_primary``    tag      A replay that is neither squashed nor in error and needs a tracker fires ``DEC_REPLAY_PRIMARY`` of its own tracker.
-5    ``a_primary_own``       tag      Every ``DEC_REPLAY_PRIMARY`` comes from a replay and names the replay's own tracker.
+5    ``a_replay_no_merge``   tag      A replay never merges into a miss entry.
+5    ``a_replay_primary``    tag      A replay that is neither squashed nor in error and needs a tracker fires ``DEC_REPLAY_PRIMARY`` of its own miss entry.
+5    ``a_primary_own``       tag      Every ``DEC_REPLAY_PRIMARY`` comes from a replay and names the replay's own miss entry.
 ===  ======================  =======  ===================================================================================================================================================================================================================================
 
 In the slice harness property 4 sees two partitions only with ``PARTS`` set,
@@ -384,7 +385,7 @@ Cover                       Module       ``REACH``  Event
 ``c_replay_hit``            harness      5          A replayed waiter hits.
 ``c_answer``                harness      6          A response ends.
 ``c_install``               harness      7          An install or invalidation retires.
-``c_replay_primary``        harness      8          A replayed waiter misses and becomes the primary of its tracker (the R3 path).
+``c_replay_primary``        harness      8          A replayed waiter misses and becomes the primary of its miss entry (the R3 path).
 ``c_give_up``               harness      9          A miss is served uncached after four locked draws (the R7 path).
 ``c_part1_install``         harness      10         An install of partition 1 fires.
 ``c_install_drawn``         ``u_part``              An install of a drawn victim fires.
@@ -396,13 +397,13 @@ Cover                       Module       ``REACH``  Event
 ``c_watch_answer``          ``u_bound``             The watched request is answered.
 ``c_watch_loaded``          ``u_bound``             The watched request is taken while two or more other requests are open.
 ``c_watch_entries_full``    ``u_bound``             The watched request is taken while all six miss entries are active.
-``c_watch_replay_primary``  ``u_bound``             The watched request misses on replay and becomes its tracker's primary.
+``c_watch_replay_primary``  ``u_bound``             The watched request misses on replay and becomes its miss entry's primary.
 ``c_watch_give_up``         ``u_bound``             The watched request is served uncached after four locked draws.
 ==========================  ===========  =========  ==============================================================================
 
 The draw harness covers a take of the head (``c_draw_take``) and a take with
 a valid second word (``c_draw_next``). The tag stage harness covers a give-up
-(``c_give_up``) and a replay that becomes its tracker's primary
+(``c_give_up``) and a replay that becomes its miss entry's primary
 (``c_replay_primary``).
 
 4. Runs
@@ -574,9 +575,9 @@ Invariant           Statement
 ``a_inv_dirty``     A Set-Dirty command in flight names valid metadata that points at its location, and no older install or invalidation in flight names its entry.
 ``a_inv_compare``   The RAM outputs under compare equal the stored words, and the compare operands belong to the stage they serve.
 ``a_inv_decision``  A decision that is not stale holds a hit on a valid, non-busy tag of its address and domain, and its free ways are empty and unclaimed.
-``a_inv_lock``      Every busy entry is held by a tracker or by the decision in flight, and an unlocked candidate is not busy.
-``a_inv_tracker``   Every pending command belongs to a tracker that holds its entry and waits for its mark, holding trackers past the wait hold entries that are not busy, and the AR register, read bursts and releases in flight belong to the right trackers.
-``a_inv_replay``    A replay in the decision stage that will not be squashed belongs to an active tracker that replays under the replay's generation.
+``a_inv_lock``      Every busy entry is held by a miss entry or by the decision in flight, and an unlocked candidate is not busy.
+``a_inv_tracker``   Every pending command belongs to a miss entry that holds its data entry and waits for its mark, holding miss entries past the wait hold data entries that are not busy, and the AR register, read bursts and releases in flight belong, through the tracker binding, to the right miss entries.
+``a_inv_replay``    A replay in the decision stage that will not be squashed belongs to an active miss entry that replays under the replay's generation.
 ==================  ====================================================================================================================================================================================================================================================================================================================================
 
 An earlier form of ``a_inv_tracker`` was false on this RTL, at step 18 of a
