@@ -269,7 +269,7 @@ Cut signals                                                     Replaced unit ou
 ==============================================================  =================================================================
 ``idx_valid``, ``idx_req``, ``idx_set``                         Lookups from the index unit, any request and sets.
 ``reloc_idx_ready``, ``reloc_set_valid``, ``reloc_set``         Relocation index of the other skew.
-``lock_valid``, ``lock_fptr``, ``search``, ``alloc_*``          Held entries, tracker search and allocation.
+``lock_valid``, ``lock_fptr``, ``search``, ``alloc_*``          Held entries, miss-entry search and allocation.
 ``repl_quiet``, ``move_*``, ``rcmd_ready``, ``dec_dcmd_ready``  Install engine handshakes.
 ``maint``, ``maint_retire``                                     Tag writes and retirements of the install engine.
 ``usable_ways``, ``tie_skew1``, ``reloc_attempts``              ``MODE`` fields, so relocation is on or off at will.
