@@ -501,7 +501,8 @@ step 12 on (``skip``).
 
 The CI set was last run with ``make -j6 formal`` on this RTL and harness,
 under a one-minute load of about 15 on the shared 8-thread machine. The whole
-target took about 3.7 minutes. The table below gives its lines. The times
+target took 3.3 and 3.7 minutes in two runs. The table below gives the lines
+of the slower run. The times
 are wall-clock times and include the model build, which is most of the time
 of a run on ``abc`` up to depth 28.
 
@@ -776,7 +777,10 @@ Task        Result                                                    Engine    
 ``prove``   Undecided, stopped without a counterexample or a proof    abc pdr          15 min
 ==========  ========================================================  ===============  ======
 
-``a_quota_no_starve`` is therefore bounded at depth 14 and not proved.
+A k-induction of depth 4 on smtbmc with yices over all five assertions was
+also tried. Its base case passed, and its induction step was still open
+after 20 minutes, when it was stopped. ``a_quota_no_starve`` is therefore
+bounded at depth 14 and not proved.
 ``quota_prove`` and ``quota_bmc`` belong to ``formal-deep``, because neither
 fits the time of the CI set, and ``quota_counts`` is in the CI set.
 
