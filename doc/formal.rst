@@ -502,9 +502,8 @@ step 12 on (``skip``).
 The CI set was last run with ``make -j6 formal`` on this RTL and harness,
 under a one-minute load of about 15 on the shared 8-thread machine. The whole
 target took 3.3 and 3.7 minutes in two runs. The table below gives the lines
-of the slower run. The times
-are wall-clock times and include the model build, which is most of the time
-of a run on ``abc`` up to depth 28.
+of the slower run. The times are wall-clock times and include the model
+build, which is most of the time of a run on ``abc`` up to depth 28.
 
 ===================  ====================================  =====
 Run                  Result                                Time
