@@ -5,26 +5,29 @@ Dibbler-LLC Slice Formal Verification
 1. Harnesses
 ============
 
-The formal checks run on three harnesses under SymbiYosys. The table below
+The formal checks run on four harnesses under SymbiYosys. The table below
 lists them with the run files that read them.
 
-=================================  =================================================================================================  =======================================================
-Harness                            Design under check                                                                                 Run files
-=================================  =================================================================================================  =======================================================
-``formal/dbl_formal_top.sv``       The whole slice (``dbl_top``) at the formal size                                                   ``dbl_formal.sby``, ``dbl_part.sby``, ``dbl_bound.sby``
-``formal/dbl_draw_formal_top.sv``  The victim draw unit (``dbl_repl_draw``) with its generator, at the formal, layout and full sizes  ``dbl_draw.sby``
-``formal/dbl_tag_bound_top.sv``    The tag stage (``dbl_tag``) with its RAM, compare and conflict units                               ``dbl_bound.sby``
-=================================  =================================================================================================  =======================================================
+==================================  =================================================================================================  =======================================================
+Harness                             Design under check                                                                                 Run files
+==================================  =================================================================================================  =======================================================
+``formal/dbl_formal_top.sv``        The whole slice (``dbl_top``) at the formal size                                                   ``dbl_formal.sby``, ``dbl_part.sby``, ``dbl_bound.sby``
+``formal/dbl_draw_formal_top.sv``   The victim draw unit (``dbl_repl_draw``) with its generator, at the formal, layout and full sizes  ``dbl_draw.sby``
+``formal/dbl_tag_bound_top.sv``     The tag stage (``dbl_tag``) with its RAM, compare and conflict units                               ``dbl_bound.sby``
+``formal/dbl_quota_formal_top.sv``  The read issue unit (``dbl_mshr_read``), which binds trackers at AR issue                          ``dbl_quota.sby``
+==================================  =================================================================================================  =======================================================
 
 The formal size (``DBL_CFG_FORMAL``) has two skews of 4 sets and 3 ways, 16
-data entries, 4 trackers, 2 write-back entries and 8 pool slots. The RTL is
+data entries, 6 miss entries, 4 trackers, 2 write-back entries and 8 pool
+slots. The RTL is
 read with ``read_slang``, which defines ``SYNTHESIS``, so the concurrent
 assertions of the RTL are compiled out and take part in no run. Every
 property of the harnesses is a clocked ``assert property`` of one Boolean
 expression, and checks over a whole store are formed in ``always_comb``
 blocks and asserted as one flag. The harnesses read internal state by
 hierarchical reference, so a renamed register of the tag stage, the draw
-unit, the install engine or the trackers breaks their elaboration.
+unit, the install engine or the miss entries (``u_mshr.u_ent``) breaks their
+elaboration.
 
 1.1 Slice harness
 -----------------
@@ -126,11 +129,43 @@ the draw proofs hold them for every input of the unit.
 ``dbl_tag_bound_top`` holds ``dbl_tag`` with ``dbl_tag_ram``, ``dbl_tag_cmp``
 and ``dbl_tag_conf`` (``formal/tag.f``), the RAM wrapper replaced as in
 section 2.1. Every other input of the stage is free in every cycle: lookups,
-modes, bitmaps, locks, the tracker search, the draw port, the relocation
-index, the install engine and tracker handshakes and the maintenance port.
+modes, bitmaps, locks, the miss-entry search, the draw port, the relocation
+index, the install engine and miss-entry handshakes and the maintenance port
+(four operations and a two-bit retire count).
 Reset is low in the first cycle only. The harness counts the draw tries of
 the held operation and checks the redraw and replay rules of property 5
 (section 3.1) whatever the rest of the slice does.
+
+1.5 Tracker quota harness
+-------------------------
+
+``dbl_quota_formal_top`` (``formal/dbl_quota_formal_top.sv``, file list
+``formal/quota.f``) holds the read issue unit ``dbl_mshr_read``, which binds
+trackers to miss entries at AR issue. Every input is free in every cycle:
+the entries that ask for a read and their partitions, the AR handshake and
+the read beats. Two assumptions restrict them. The minimums and maximums are
+constants of the trace that follow the register rules (every maximum from 1
+to ``TRACKERS`` and at least its minimum, the minimums summing to at most
+``TRACKERS - 1``), and a read beat names a bound tracker. The checker module
+``dbl_quota_check`` (``formal/dbl_quota_check.sv``) is bound into every
+``dbl_mshr_read`` by a ``bind`` statement and holds the assertions of the
+table below. Its checks wait after a change of a minimum until every tracker
+is free, because a raised minimum cannot take back bound trackers.
+
+=====================  ============================================================================================================================================
+Assertion              Statement
+=====================  ============================================================================================================================================
+``a_quota_counts``     The free count and the counts per partition agree with the bound trackers and their partitions.
+``a_quota_order``      The waiting reads are in a strict age order, so an eligible read always has an oldest one to pick.
+``a_quota_flags``      A partition whose registered quota flag is set may take a tracker under the rule of the interface specification, section 8.2, on the current counts.
+``a_quota_reserve``    The free trackers are at least the sum over all partitions of their unmet minimums.
+``a_quota_no_starve``  A partition below its minimum with a read waiting is refused a tracker in at most one cycle in a row while another partition holds more than its own minimum.
+=====================  ============================================================================================================================================
+
+``a_quota_no_starve`` is the property of the design review, item V3, at the
+formal size. It allows one refusal, because the quota flags are registered
+from the counts of the cycle before and a partition that has just fallen
+below its minimum is seen there only one cycle later.
 
 2. Abstractions
 ===============
@@ -234,7 +269,7 @@ Cut signals                                                     Replaced unit ou
 ==============================================================  =================================================================
 ``idx_valid``, ``idx_req``, ``idx_set``                         Lookups from the index unit, any request and sets.
 ``reloc_idx_ready``, ``reloc_set_valid``, ``reloc_set``         Relocation index of the other skew.
-``lock_valid``, ``lock_fptr``, ``search``, ``alloc_*``          Held entries, tracker search and allocation.
+``lock_valid``, ``lock_fptr``, ``search``, ``alloc_*``          Held entries, miss-entry search and allocation.
 ``repl_quiet``, ``move_*``, ``rcmd_ready``, ``dec_dcmd_ready``  Install engine handshakes.
 ``maint``, ``maint_retire``                                     Tag writes and retirements of the install engine.
 ``usable_ways``, ``tie_skew1``, ``reloc_attempts``              ``MODE`` fields, so relocation is on or off at will.
@@ -245,9 +280,10 @@ Cut signals                                                     Replaced unit ou
 
 The cut proofs take checks of ``dbl_formal_part`` as assumptions
 (``chformal -assert2assume``). ``a_conf_miss`` removes behaviour that only
-the free tag data gives, ``a_scope_parts`` restates what the script's domains
-give the index unit, and ``a_scope_split`` limits the scope of the proof. The
-table below gives them.
+the free tag data gives and is assumed by the bounded cut runs only,
+``a_scope_parts`` restates what the script's domains give the index unit,
+and ``a_scope_split`` limits the scope of the proof. The table below gives
+them.
 
 =================  ===========================================================================================
 Assumption         Statement
@@ -265,19 +301,15 @@ drops ``a_scope_parts`` and the invariant ``a_inv_parts`` that rests on it,
 and adds ``a_inv_empty`` (section 5.3). ``quiet_bmc`` and ``cut_reach`` still
 assume ``a_scope_parts``.
 
-``a_conf_miss`` is not proved on the slice. With free tag data a re-read
-after a tag write can turn the held miss into a hit, and the decision then
-fires as a hit while the conflict engine still runs. On the slice a re-read
-cannot bring the request's own line into its sets, because an install of
-that line in flight would have made the request merge, but a proof of this
-needs the tracker search and the stores, which the cut leaves free.
-``a_conf_miss`` is asserted on the uncut slice by ``safety`` to depth 28 in
-the reset configuration, by ``bmc`` to depth 20 with both partitions, and by
-``dbl_props`` in simulation. A run on a copy of the RTL in which the decision
-waits for the engine whatever its outcome (``conf_wait`` of ``dbl_tag``
-raised while ``conf_busy``) proved ``cut_induct`` without ``a_conf_miss``,
-with ``a_inv_conf_hold`` widened to read and write hits. That change is not
-in the RTL. ``a_scope_split`` is a limit of the proof, not a fact of the
+The unbounded proof (``cut_induct``) does not assume ``a_conf_miss``. The
+decision of ``dbl_tag`` is held while the conflict engine runs, whatever the
+engine's outcome (``conf_wait`` of ``dbl_tag_dec``), so a re-read that turns
+the held miss into a hit only delays the hit until the engine is done. The
+invariant ``a_inv_conf_hold`` therefore allows a read or write hit as well as
+a miss that installs while the engine runs. ``a_conf_miss`` is still asserted
+on the uncut slice by ``safety`` to depth 28 in the reset configuration and by
+``bmc`` to depth 20 with both partitions, and it is assumed by ``quiet_bmc``
+and ``cut_reach``. ``a_scope_split`` is a limit of the proof, not a fact of the
 slice. A split with an empty partition is checked only by ``quiet_bmc`` and
 ``free_bitmap``, which are bounded.
 
@@ -309,9 +341,9 @@ No.  Assertion               Harness  Expression
 5    ``a_tries_limit``       tag      No operation makes a fifth draw try.
 5    ``a_try_ends``          tag      A draw try either fires or redraws, and it redraws only before the fourth try.
 5    ``a_give_up_fires``     tag      The fourth locked draw fires an uncached decision without an install.
-5    ``a_replay_no_merge``   tag      A replay never merges into a tracker.
-5    ``a_replay_primary``    tag      A replay that is neither squashed nor in error and needs a tracker fires ``DEC_REPLAY_PRIMARY`` of its own tracker.
-5    ``a_primary_own``       tag      Every ``DEC_REPLAY_PRIMARY`` comes from a replay and names the replay's own tracker.
+5    ``a_replay_no_merge``   tag      A replay never merges into a miss entry.
+5    ``a_replay_primary``    tag      A replay that is neither squashed nor in error and needs a tracker fires ``DEC_REPLAY_PRIMARY`` of its own miss entry.
+5    ``a_primary_own``       tag      Every ``DEC_REPLAY_PRIMARY`` comes from a replay and names the replay's own miss entry.
 ===  ======================  =======  ===================================================================================================================================================================================================================================
 
 In the slice harness property 4 sees two partitions only with ``PARTS`` set,
@@ -353,7 +385,7 @@ Cover                       Module       ``REACH``  Event
 ``c_replay_hit``            harness      5          A replayed waiter hits.
 ``c_answer``                harness      6          A response ends.
 ``c_install``               harness      7          An install or invalidation retires.
-``c_replay_primary``        harness      8          A replayed waiter misses and becomes the primary of its tracker (the R3 path).
+``c_replay_primary``        harness      8          A replayed waiter misses and becomes the primary of its miss entry (the R3 path).
 ``c_give_up``               harness      9          A miss is served uncached after four locked draws (the R7 path).
 ``c_part1_install``         harness      10         An install of partition 1 fires.
 ``c_install_drawn``         ``u_part``              An install of a drawn victim fires.
@@ -364,14 +396,14 @@ Cover                       Module       ``REACH``  Event
 ``c_move``                  ``u_part``              The install engine takes a relocation move.
 ``c_watch_answer``          ``u_bound``             The watched request is answered.
 ``c_watch_loaded``          ``u_bound``             The watched request is taken while two or more other requests are open.
-``c_watch_trackers_full``   ``u_bound``             The watched request is taken while all four trackers are active.
-``c_watch_replay_primary``  ``u_bound``             The watched request misses on replay and becomes its tracker's primary.
+``c_watch_entries_full``    ``u_bound``             The watched request is taken while all six miss entries are active.
+``c_watch_replay_primary``  ``u_bound``             The watched request misses on replay and becomes its miss entry's primary.
 ``c_watch_give_up``         ``u_bound``             The watched request is served uncached after four locked draws.
 ==========================  ===========  =========  ==============================================================================
 
 The draw harness covers a take of the head (``c_draw_take``) and a take with
 a valid second word (``c_draw_next``). The tag stage harness covers a give-up
-(``c_give_up``) and a replay that becomes its tracker's primary
+(``c_give_up``) and a replay that becomes its miss entry's primary
 (``c_replay_primary``).
 
 4. Runs
@@ -430,6 +462,10 @@ File                Task                                                        
 ``dbl_bound.sby``   ``bound``                                                               slice, M = 1, ``BOUND`` = 24                 smtbmc bitwuzla  BMC, depth 33               ``formal-deep``
 ``dbl_bound.sby``   ``loaded``                                                              slice, lean, M = 1, ``BOUND`` = 40           abc bmc3         BMC, depth 52               by hand
 ``dbl_formal.sby``  ``reach_primary_busy``                                                  slice, lean, ``REACH`` = 11                  abc bmc3         witness, depth 40           by hand
+``dbl_quota.sby``   ``counts``                                                              read issue unit                              smtbmc yices     k-induction, depth 3        ``formal``
+``dbl_quota.sby``   ``prove``                                                               read issue unit                              abc pdr          prove                       ``formal-deep``
+``dbl_quota.sby``   ``bmc``                                                                 read issue unit                              abc bmc3         BMC, depth 14               ``formal-deep``
+``dbl_quota.sby``   ``reach``                                                               read issue unit                              smtbmc yices     cover, depth 12             by hand
 ==================  ======================================================================  ===========================================  ===============  ==========================  ===============
 
 ``safety`` and ``deep`` assert properties 1 to 3 and, in the reset
@@ -445,7 +481,7 @@ properties 1 to 4 add no solver work to them.
 ===============  =========================================================================================================  =====================================================  ======================================================================
 Task             Asserted                                                                                                   Assumed                                                Removed
 ===============  =========================================================================================================  =====================================================  ======================================================================
-``cut_induct``   ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, invariants                                      ``a_conf_miss``, ``a_scope_split``                     ``a_scope_parts``, ``a_inv_parts``
+``cut_induct``   ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, invariants                                      ``a_scope_split``                                      ``a_conf_miss``, ``a_scope_parts``, ``a_inv_parts``
 ``bmc``          ``a_draw_region``, ``a_install_region``, ``a_conf_quiet``, ``a_conf_miss``, ``a_scope_parts``, invariants                                                         ``a_scope_split``
 ``quiet_bmc``    ``a_conf_quiet``                                                                                           ``a_conf_miss``, ``a_scope_parts``                     invariants, ``a_draw_region``, ``a_install_region``, ``a_scope_split``
 ``free_bitmap``  ``a_draw_region``, ``a_install_region``                                                                    ``a_conf_quiet``                                       invariants, ``a_conf_miss``
@@ -463,27 +499,29 @@ step 12 on (``skip``).
 5.1 CI set
 ----------
 
-The CI set was last run with ``make -j3 formal`` on this RTL and harness,
-three runs side by side on the shared 8-thread machine, under a one-minute
-load of about 20 to 40. The whole target took about 4.5 minutes. The table
-below gives its lines. The times are wall-clock times and include the model
+The CI set was last run with ``make -j6 formal`` on this RTL and harness,
+under a one-minute load of about 15 on the shared 8-thread machine. The whole
+target took 3.3 and 3.7 minutes in two runs. The table below gives the lines
+of the slower run. The times are wall-clock times and include the model
 build, which is most of the time of a run on ``abc`` up to depth 28.
 
 ===================  ====================================  =====
 Run                  Result                                Time
 ===================  ====================================  =====
-``bound_tag``        Proved                                9 s
-``draw_layout``      Proved                                75 s
-``draw_formal``      Proved                                78 s
-``draw_full``        Proved                                79 s
-``part_cut_induct``  Proved                                82 s
-``formal_safety``    Bounded, depth 28, no counterexample  181 s
+``bound_tag``        Proved                                12 s
+``draw_formal``      Proved                                40 s
+``draw_full``        Proved                                48 s
+``draw_layout``      Proved                                48 s
+``part_cut_induct``  Proved                                76 s
+``quota_counts``     Proved                                133 s
+``formal_safety``    Bounded, depth 28, no counterexample  185 s
 ===================  ====================================  =====
 
 With every run side by side (``make -j8``, as CI runs it) the target takes
 as long as its longest run, ``formal_safety``, which took 92 to 446 s in the
-runs of this release depending on the load. ``part_cut_induct`` took 83 to
-260 s after the change of section 2.5, against 140 to 224 s before it.
+runs of this release depending on the load. ``part_cut_induct`` took 57 to
+76 s without ``a_conf_miss``. With ``a_conf_miss`` assumed, its induction
+step was still open after 4 minutes on this RTL and was stopped.
 Before the bound checker was limited to the bound runs, the induction step
 of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes.
 
@@ -491,13 +529,15 @@ of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes.
 ---------------------------
 
 Properties 1 to 3 are bounded on the slice, not proved. The table below
-gives the runs of ``dbl_formal.sby`` on this RTL, made under a load of about
-10 to 14.
+gives the runs of ``dbl_formal.sby``. ``safety`` was run on this RTL. The
+other runs were made under a load of about 10 to 14 on the RTL before the
+miss entries and the paired maintenance cycle were merged, and were not
+repeated.
 
 ======================  ====================  ========================================  ===========
 Run                     Mode                  Result                                    Time
 ======================  ====================  ========================================  ===========
-``safety``              BMC, depth 28         No counterexample                         92 to 141 s
+``safety``              BMC, depth 28         No counterexample                         134 to 185 s
 ``deep``                BMC, depth 34         No counterexample                         402 s
 ``safety`` to depth 40  BMC                   Passed step 35, stopped after 17 minutes
 ``reach_hit``           witness               ``c_hit`` at step 24                      305 s
@@ -526,7 +566,7 @@ leaves properties 2 to 4 out.
 Invariant           Statement
 ==================  ====================================================================================================================================================================================================================================================================================================================================
 ``a_inv_quiet``     Before the tag clear is done nothing is in flight, the seq counter and the mark are 0, the cleared sets are invalid and, after the metadata clear, every metadata word is 0. The pointers of the three command queues agree with their counts.
-``a_inv_pend``      The pending list holds, from its head and in order, the install or invalidation whose last tag write is in the maintenance register, then every install and invalidation in the execute stage, the read stage, the command queue and the decision output register, with matching busy FPTR, claim and location and consecutive seqs.
+``a_inv_pend``      The pending list holds, from its head and in order, the install or invalidation whose last tag write is in the maintenance register, then that of the paired command (``pair_r``), then every install and invalidation in the execute stage, the read stage, the command queue and the decision output register, with matching busy FPTR, claim and location and consecutive seqs.
 ``a_inv_claim``     Claimed locations are empty and distinct, and busy FPTRs are distinct.
 ``a_inv_exec``      The metadata of the command in the execute stage matches its progress, and the victim or invalidated tag still names the entry until it is written.
 ``a_inv_engine``    The jobs of the execute stage agree with the command and its metadata, the words held by the read and execute stages equal the stored words, and invalid metadata is zero.
@@ -535,9 +575,9 @@ Invariant           Statement
 ``a_inv_dirty``     A Set-Dirty command in flight names valid metadata that points at its location, and no older install or invalidation in flight names its entry.
 ``a_inv_compare``   The RAM outputs under compare equal the stored words, and the compare operands belong to the stage they serve.
 ``a_inv_decision``  A decision that is not stale holds a hit on a valid, non-busy tag of its address and domain, and its free ways are empty and unclaimed.
-``a_inv_lock``      Every busy entry is held by a tracker or by the decision in flight, and an unlocked candidate is not busy.
-``a_inv_tracker``   Every pending command belongs to a tracker that holds its entry and waits for its mark, holding trackers past the wait hold entries that are not busy, and the AR register, read bursts and releases in flight belong to the right trackers.
-``a_inv_replay``    A replay in the decision stage that will not be squashed belongs to an active tracker that replays under the replay's generation.
+``a_inv_lock``      Every busy entry is held by a miss entry or by the decision in flight, and an unlocked candidate is not busy.
+``a_inv_tracker``   Every pending command belongs to a miss entry that holds its data entry and waits for its mark, holding miss entries past the wait hold data entries that are not busy, and the AR register, read bursts and releases in flight belong, through the tracker binding, to the right miss entries.
+``a_inv_replay``    A replay in the decision stage that will not be squashed belongs to an active miss entry that replays under the replay's generation.
 ==================  ====================================================================================================================================================================================================================================================================================================================================
 
 An earlier form of ``a_inv_tracker`` was false on this RTL, at step 18 of a
@@ -546,12 +586,18 @@ resolved (``i_resolved_valid`` of ``dbl_mshr_wait``), while its install is
 still on the pending list with a busy entry. The fault lies in the
 invariant, not in the RTL, and no property of the requirements fails in that
 trace. The invariant now allows a pending install's tracker in any phase
-until its mark arrives (``marked`` of ``dbl_mshr_trk``), and requires an
+until its mark arrives (``marked`` of ``dbl_mshr_ent``), and requires an
 entry that is not busy only of a holding tracker whose mark has arrived. The
 ``invariants`` run (BMC from reset) then passed step 20 without a
 counterexample and was stopped there. ``a_inv_quiet`` now also holds the
 region walker and the conflict engine idle before the tag RAM clear is done,
 because the induction started a walker lookup before it.
+
+The first form of ``a_inv_pend`` for the paired maintenance cycle failed at
+step 18 of the ``invariants`` run. The paired command writes its metadata at
+the same edge as its tag writes, so the metadata of the second retired entry
+is not yet stored in that cycle. The invariant now takes the metadata write
+of the install engine for that entry.
 
 The induction step then fails in ``a_inv_lock`` and ``a_inv_tracker`` at a
 replayed waiter that becomes the primary of a tracker (``DEC_REPLAY_PRIMARY``)
@@ -575,7 +621,7 @@ at the three sizes without a depth limit. On the slice one run of
 ``cut_induct`` proved the property without a depth limit on the cut model of
 section 2.5, for every install kind of section 3.2 and for lookups of every
 partition, under the register script with a split that leaves regions to
-both partitions, and under the unproved assumption ``a_conf_miss``. The
+both partitions. The
 induction adds the three invariants of ``dbl_draw_check`` (section 1.3) and
 those of the table below. None constrains the tag and metadata stores, the
 trackers or the memory model.
@@ -589,7 +635,7 @@ Invariant                Statement
 ``a_inv_draw_next``      As ``a_inv_draw_head`` for the word behind the head.
 ``a_inv_empty``          With a split that leaves both partitions regions, a decision whose draw is known and found regions is of a partition that still owns regions.
 ``a_inv_conf_owner``     While the conflict engine runs or holds a result, the decision stage holds an operation.
-``a_inv_conf_hold``      With a split that leaves both partitions regions, while the conflict engine runs the decision is past its first cycle, is a miss that installs, and its empty flag is clear and its partition owns regions.
+``a_inv_conf_hold``      With a split that leaves both partitions regions, while the conflict engine runs the decision is past its first cycle, is a miss that installs or a read or write hit, and its empty flag is clear and its partition owns regions.
 ``a_inv_conf_state``     A result is held only in the idle state, and the drain and relocation states occur only during relocation attempts.
 ``a_inv_conf_mask``      From the count to the select state of a conflict choice, every masked candidate's entry lies in the current bitmap of the decision's partition.
 ``a_inv_conf_rank``      From the pick state on, every candidate's rank is the number of masked candidates before it, the count is the number of masked candidates, and in the select state the pick is below the count.
@@ -716,7 +762,28 @@ depth that reaches a request's bound. The interface specification states no
 response bound for a request, so the figure of the derivation above is the
 only one checked against.
 
-5.5 Status
+5.5 Tracker quota
+-----------------
+
+The table below gives the runs of ``dbl_quota.sby`` on ``dbl_mshr_read`` of
+this RTL, made beside other runs on the shared machine.
+
+==========  ========================================================  ===============  ======
+Task        Result                                                    Engine           Time
+==========  ========================================================  ===============  ======
+``counts``  Proved (all but ``a_quota_no_starve``)                    smtbmc yices     108 s
+``bmc``     Bounded, depth 14, no counterexample                      abc bmc3         197 s
+``prove``   Undecided, stopped without a counterexample or a proof    abc pdr          15 min
+==========  ========================================================  ===============  ======
+
+A k-induction of depth 4 on smtbmc with yices over all five assertions was
+also tried. Its base case passed, and its induction step was still open
+after 20 minutes, when it was stopped. ``a_quota_no_starve`` is therefore
+bounded at depth 14 and not proved.
+``quota_prove`` and ``quota_bmc`` belong to ``formal-deep``, because neither
+fits the time of the CI set, and ``quota_counts`` is in the CI set.
+
+5.6 Status
 ----------
 
 The table below sums up the status of the properties on this RTL.
@@ -727,7 +794,8 @@ No.  Status
 1    Bounded on the slice, depth 34 (``deep``) and 28 in the CI set (``safety``), past the first hit and the first eviction of a valid entry. No counterexample. Not proved.
 2    Bounded as property 1. No counterexample. Not proved.
 3    Bounded as property 1. No counterexample. Hits are reachable from step 24 and replayed hits by step 30.
-4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind and lookups of every partition (``part_cut_induct``, CI set), under the register script with both partitions owning regions and the unproved assumption ``a_conf_miss``. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
+4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind and lookups of every partition (``part_cut_induct``, CI set), under the register script with both partitions owning regions. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
+V3   Counts, age order, flags and reserve proved on ``dbl_mshr_read`` (``quota_counts``, CI set). The wait property ``a_quota_no_starve`` is bounded to depth 14 (``quota_bmc``) with no counterexample and not proved.
 5    Redraw and replay terms proved on the tag stage. Bounded on the slice at M = 1 for the first request only (``BOUND`` = 24, depth 33). Under load the first request already exceeds 32 cycles (``loaded``, step 41), and no run reached the depth of a request's derived bound. Not proved, and not bounded for a loaded slice.
 ===  ============================================================================================================================================================================================================================================================================================================================================================================================================================================================
 
@@ -754,6 +822,8 @@ Assertion               Size    Check
 ``a_install_region``    all     As ``a_install_region`` of the slice harness, on every install that fires, conflict choices included.
 ``a_move_free``         all     As ``a_move_free`` of the slice harness.
 ``a_conf_miss``         all     While the conflict engine is busy, the decision is not a hit.
+``a_trk_reserve``       all     As ``a_quota_reserve``, on ``dbl_mshr_read`` of the slice.
+``a_trk_no_starve``     all     As ``a_quota_no_starve``, on ``dbl_mshr_read`` of the slice.
 ``a_answer_id``         all     While a request of an ID is open, a response of that ID ends within ``RESPONSE_BOUND`` cycles in which the response channel could move.
 ``a_answer_gap``        all     While a request is open, a response ends within ``RESPONSE_BOUND`` cycles in which the response channel could move.
 ======================  ======  =================================================================================================================================================
@@ -801,6 +871,15 @@ fired once the flag showed the empty bitmap. The engine now starts only once
 the decision has its own draw (``a_conf_known``), and the decision does not
 fire while the engine runs (``a_conf_quiet``).
 
+On the read issue unit before its last change, ``quota_prove`` failed at
+step 5 and ``quota_bmc`` at step 10 in ``a_quota_no_starve``. A partition
+with a minimum and maximum of 1 whose tracker had just been freed was
+refused while reads of other partitions bound in every cycle, because after
+a bind the unit used the flags computed for a bind of the partition itself.
+The unit now registers flags for the binding partition and for the others
+after a bind from below or above the binding partition's minimum, and
+``quota_bmc`` finds no counterexample to depth 14 (section 5.5).
+
 The induction invariant ``a_inv_tracker`` of the store harness is false on
 this RTL (section 5.2). The fault lies in the invariant, not in the RTL. No
 other assertion of properties 1 to 4 failed in any run on this RTL. The
@@ -816,9 +895,8 @@ The following was not run or not proved:
 * Properties 1 to 3 are bounded only. The induction fails in ``a_inv_lock``
   and ``a_inv_tracker`` (section 5.2), property 2 lacks the invariants it
   needs, and ``abc pdr`` gave no result.
-* Property 4 on the slice rests on ``a_conf_miss``, which is checked only to
-  depth 28 and in simulation. A change of ``conf_wait`` in ``dbl_tag`` would
-  make it unnecessary (section 2.5). Splits with an empty partition and writes
+* Property 4 on the slice is proved only for splits that leave both
+  partitions regions (``a_scope_split``). Splits with an empty partition and writes
   of ``PART_REGIONS`` under traffic are bounded only. An install after a
   relocation was not reached by any trace, and the slice makes no relocation
   without a write of ``MODE``.
@@ -826,6 +904,13 @@ The following was not run or not proved:
   of a loaded request's bound (section 5.4). No slice pass covers a request on
   the R3 or R7 path. No run was made with M above 1. The tracker side of R3
   has no harness. The interface specification states no response bound.
+* ``a_quota_no_starve`` is bounded to depth 14 only (section 5.5).
+* The store invariants of section 5.2 were carried over to the miss entries
+  and to the paired maintenance cycle, in which ``pair_r`` of the install
+  engine holds the tag writes of a second command and the tag stage retires
+  two pending entries. On this RTL the ``invariants`` run passed step 20
+  without a counterexample and was stopped there. The ``induct`` and ``pdr``
+  runs were not repeated.
 * The permutation of ``dbl_perm`` is not checked by these harnesses.
 * The RTL's own assertions take part in no formal run.
 * ``dbl_props`` was not run at the layout and full sizes.
