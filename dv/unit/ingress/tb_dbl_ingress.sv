@@ -22,7 +22,7 @@ module tb;
   localparam int EXP_SLOTS = 64;
 `endif
   localparam int EXP_SPARE = EXP_ENTRIES - EXP_TRACKERS;
-  localparam int EXP_ROOM = 2 * EXP_ENTRIES + 32;
+  localparam int EXP_ROOM = 2 * EXP_ENTRIES + 16;
   localparam int MAX_BEATS = 4;
 
   // ---------------------------------------------------------------------------
