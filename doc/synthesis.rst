@@ -395,7 +395,7 @@ the signal nets that have no wire.
 These layouts were run on the RTL before the miss entries, the admission
 and turn changes, the key schedule and the split of ``dbl_tag`` and
 ``dbl_repl``. Every unit has changed since, and none has been laid out again
-on this release's RTL@@RERUN.
+on this release's RTL.
 
 ``dbl_data`` has no row, because its run with a 2 um halo stopped at
 extraction on the shorts that the router left, so it wrote no sign-off
@@ -462,7 +462,11 @@ netlist also ran one top-level test from unknown register values with the
 ASAP7 cell models. These runs are outside CI, and ``tools/README.rst`` gives
 the tool behind each step. Like the layouts of section 7, they were run on
 the RTL before the miss entries, the admission and turn changes, the key
-schedule and the split of ``dbl_tag`` and ``dbl_repl``@@EQRERUN.
+schedule and the split of ``dbl_tag`` and ``dbl_repl``. On this release's
+RTL, ``make gls`` was repeated and passes (section 8.4), and
+``make eqcheck-slice`` ended without an answer after 949 s (exit 2): the
+checker found no partner in the netlist for 659 registers of the RTL and
+compared 16 points only in part. Its cause was not found.
 
 8.1 Macro Models
 ----------------
@@ -639,16 +643,16 @@ the first edge with reset released. The control outputs are ``o_req_ready``,
 ``o_axi_arvalid``, ``o_axi_rready``, ``o_apb_pready``, ``o_apb_pslverr`` and
 ``o_irq``.
 
-The table below gives the result.
+The table below gives the result of the run on this release's RTL.
 
 =================================  ========================================
 Figure                             Result
 =================================  ========================================
 Exit status                        0, test passed
-Cycles                             10,407
+Cycles                             10,355
 Responses checked                  1,834
 Cycles with an unknown control     1 in reset, 0 after its release
-Wall time                          21 s (after synthesis)
+Wall time                          29 s (after synthesis)
 =================================  ========================================
 
 The netlist has no internal names of the RTL, so the testbench built with
