@@ -45,25 +45,23 @@ The runs were made with rumur v2025.02.02-1, compiled as ``make model``
 compiles them. The build machine was shared with other work during the runs,
 so the wall times are far above those of an idle machine.
 
-The table below gives the last run of each model. ``dbl_admit.m`` was run
-as it stands, with ``--threads 2``. ``dbl_msg.m`` and ``dbl_pipe.m`` were run
-with ``--threads 2`` on a machine with a load average of about 40 on 8 cores.
-Their search of the states ended with no property error and no deadlock, and
-the liveness check that follows it was stopped by the time limit given, so
-their liveness is not shown for this release.
+The table below gives the last run of each model, as it stands.
+``dbl_admit.m`` was run with ``--threads 2``, and ``dbl_msg.m`` and
+``dbl_pipe.m`` with ``--threads 1``, one beside the other. Every run ended
+with status 0: no property error, no deadlock and, where the model has it,
+the liveness property proved.
 
-===============  ==========  ===========  ==========================================
-Model            States      Search       Result
-===============  ==========  ===========  ==========================================
-``dbl_msg.m``    260,000     224 s        No error. Liveness stopped at 400 s.
-``dbl_admit.m``  1,729,018   157 s        No error (9,296,434 rules fired).
-``dbl_pipe.m``   410,000     300 s        No error, every cover hit. Liveness
-                                          stopped at 600 s.
-===============  ==========  ===========  ==========================================
+===============  ==========  ===========  =========
+Model            States      Rules fired  Wall time
+===============  ==========  ===========  =========
+``dbl_msg.m``    260,332     3,270,691    60 s
+``dbl_admit.m``  1,729,018   9,296,434    157 s
+``dbl_pipe.m``   408,683     7,583,364    180 s
+===============  ==========  ===========  =========
 
-The state counts of ``dbl_msg.m`` and ``dbl_pipe.m`` are rounded to the last
-progress report of the search. A run of ``dbl_admit.m`` with the three start
-states of the retry model searched 3,260,000 states with no error.
+A run of ``dbl_admit.m`` with the three start states of the retry model
+searched 3,260,000 states with no error before it was cut down (section
+4.2).
 
 2. Message Model
 ================
