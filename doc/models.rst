@@ -42,8 +42,8 @@ idle state from every state.
 --------
 
 The runs were made with rumur v2025.02.02-1, compiled as ``make model``
-compiles them. The build machine was shared with other work during the runs,
-so the wall times are far above those of an idle machine.
+compiles them. The build machine was shared with other work, so the wall
+times vary with its load.
 
 The table below gives the last run of each model, as it stands.
 ``dbl_admit.m`` was run with ``--threads 2``, and ``dbl_msg.m`` and
