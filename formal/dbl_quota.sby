@@ -6,6 +6,7 @@
 [tasks]
 prove
 counts
+starve
 bmc
 reach
 
@@ -13,6 +14,8 @@ reach
 prove: mode prove
 counts: mode prove
 counts: depth 3
+starve: mode prove
+starve: depth 2
 bmc: mode bmc
 bmc: depth 14
 reach: mode cover
@@ -22,6 +25,7 @@ timeout 1800
 [engines]
 prove: abc pdr
 counts: smtbmc yices
+starve: smtbmc yices
 bmc: abc bmc3
 reach: smtbmc yices
 
@@ -30,6 +34,12 @@ read_slang -f quota.f --top dbl_quota_formal_top
 prep -top dbl_quota_formal_top
 # The counts, the age order and the reserve without the wait check
 counts: chformal -remove c:u_read.u_quota_check.a_quota_no_starve
+# The wait check alone, on the invariants that counts proves
+starve: chformal -assert2assume c:u_read.u_quota_check.a_quota_counts
+starve: chformal -assert2assume c:u_read.u_quota_check.a_quota_order
+starve: chformal -assert2assume c:u_read.u_quota_check.a_quota_rows
+starve: chformal -assert2assume c:u_read.u_quota_check.a_quota_flags
+starve: chformal -assert2assume c:u_read.u_quota_check.a_quota_reserve
 
 [files]
 quota.f

@@ -132,6 +132,18 @@ module dbl_quota_check
     end
   end
 
+  // Every row names waiting entries only. A picked entry keeps its row, and
+  // without this the induction finds a row that hides every eligible read
+  // from the pick.
+  logic rows_ok;
+
+  always_comb begin
+    rows_ok = 1'b1;
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      rows_ok &= (i_older[e] & ~i_waiting) == '0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // No wait below the minimum
   // ---------------------------------------------------------------------------
@@ -177,6 +189,9 @@ module dbl_quota_check
 
   a_quota_order :
   assert property (@(posedge i_clk) !i_rst_n || order_ok);
+
+  a_quota_rows :
+  assert property (@(posedge i_clk) !i_rst_n || rows_ok);
 
   a_quota_flags :
   assert property (@(posedge i_clk) !(i_rst_n && settled) || flags_ok);
