@@ -7,6 +7,7 @@
 prove
 counts
 starve
+induct
 bmc
 reach
 
@@ -16,6 +17,8 @@ counts: mode prove
 counts: depth 3
 starve: mode prove
 starve: depth 2
+induct: mode prove
+induct: depth 3
 bmc: mode bmc
 bmc: depth 14
 reach: mode cover
@@ -26,6 +29,7 @@ timeout 1800
 prove: abc pdr
 counts: smtbmc yices
 starve: smtbmc yices
+induct: smtbmc yices
 bmc: abc bmc3
 reach: smtbmc yices
 

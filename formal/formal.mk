@@ -16,7 +16,7 @@ FORMAL_DEEP_RUNS := dbl_formal:reach_hit dbl_formal:reach_evict \
                     dbl_formal:reach_replay_hit dbl_formal:deep \
                     dbl_bound:reach dbl_bound:bound \
                     dbl_part:bmc dbl_part:quiet_bmc dbl_part:free_bitmap \
-                    dbl_quota:prove dbl_quota:bmc
+                    dbl_quota:induct dbl_quota:bmc
 
 formal_name = $(patsubst dbl_%,%,$(firstword $(subst :, ,$(1))))_$(lastword $(subst :, ,$(1)))
 formal_run  = $(strip $(foreach run,$(FORMAL_RUNS) $(FORMAL_DEEP_RUNS), \
