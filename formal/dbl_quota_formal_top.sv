@@ -70,18 +70,18 @@ module dbl_quota_formal_top
   // Read issue unit
   // ---------------------------------------------------------------------------
 
-  logic                ar_load;
-  ent_t                ar_pick;
-  logic                ar_valid;
-  trk_t                ar_trk;
-  addr_t               ar_addr;
-  ent_t                rid_ent;
-  logic                r_take;
-  logic                r_err;
-  logic                rbeat_valid;
-  rbeat_t              rbeat;
-  logic                rd_err;
-  logic [TRACKERS-1:0] trk_busy;
+  logic                    ar_load;
+  logic [MISS_ENTRIES-1:0] ar_pick_vec;
+  logic                    ar_valid;
+  trk_t                    ar_trk;
+  addr_t                   ar_addr;
+  ent_t                    rid_ent;
+  logic                    r_take;
+  logic                    r_err;
+  logic                    rbeat_valid;
+  rbeat_t                  rbeat;
+  logic                    rd_err;
+  logic [TRACKERS-1:0]     trk_busy;
   ent_t                r_ent;
 
   // Beats come only for bound trackers, with the entry they are bound to
@@ -89,6 +89,10 @@ module dbl_quota_formal_top
 
   a_beat_bound :
   assume property (@(posedge i_clk) !i_r_valid || trk_busy[i_r_trk]);
+
+  // An entry keeps its read request until it is picked
+  a_wait_kept :
+  assume property (@(posedge i_clk) !started_r || ((u_read.waiting_r & ~i_ar_req) == '0));
 
   dbl_mshr_read u_read (
     .i_clk         (i_clk),
@@ -100,7 +104,7 @@ module dbl_quota_formal_top
     .i_addr        ('0),
     .i_part        (i_part),
     .o_ar_load     (ar_load),
-    .o_ar_pick     (ar_pick),
+    .o_ar_pick_vec (ar_pick_vec),
     .o_ar_valid    (ar_valid),
     .i_ar_ready    (i_ar_ready),
     .o_ar_trk      (ar_trk),
@@ -142,6 +146,6 @@ module dbl_quota_formal_top
   cover property (@(posedge i_clk) started_r && contended);
 
   c_contended_bind :
-  cover property (@(posedge i_clk) started_r && contended && ar_load && (i_part[ar_pick] == part_t'(0)));
+  cover property (@(posedge i_clk) started_r && contended && ar_load && (i_part[first_ent(ar_pick_vec)] == part_t'(0)));
 
 endmodule

@@ -276,6 +276,7 @@ module dbl_mshr_ent
       .i_rst_n          (i_rst_n),
       .i_dec_new        (dec_alloc | dec_primary),
       .i_dec_addr       (i_dec.addr),
+      .i_dec_seq        (i_dec.seq),
       .i_addr           (addr_r),
       .i_seq            (seq_r),
       .i_reading        (reading),
@@ -309,7 +310,7 @@ module dbl_mshr_ent
   logic  [MISS_ENTRIES-1:0]    rel_req;
   logic  [MISS_ENTRIES-1:0]    wbb_req;
   dcmd_t [MISS_ENTRIES-1:0]    cmd_word;
-  ent_t                    ar_pick;
+  logic  [MISS_ENTRIES-1:0]    ar_pick_vec;
   ent_t                    cmd_pick;
   ent_t                    rel_pick;
   ent_t                    wbb_pick;
@@ -406,7 +407,7 @@ module dbl_mshr_ent
       .i_addr        (addr_r),
       .i_part        (part_r),
       .o_ar_load     (ar_load),
-      .o_ar_pick     (ar_pick),
+      .o_ar_pick_vec (ar_pick_vec),
       .o_ar_valid    (o_ar_valid),
       .i_ar_ready    (i_ar_ready),
       .o_ar_trk      (o_ar_trk),
@@ -496,7 +497,7 @@ module dbl_mshr_ent
       .i_wbb_pick        (wbb_pick),
       .i_read_go         (read_go),
       .i_ar_load         (ar_load),
-      .i_ar_pick         (ar_pick),
+      .i_ar_pick_vec     (ar_pick_vec),
       .i_r_take          (r_take),
       .i_r_ent           (i_r_ent),
       .i_r_err           (r_err_any),

@@ -19,7 +19,7 @@ module dbl_mshr_read
     input  addr_t [MISS_ENTRIES-1:0] i_addr,
     input  part_t [MISS_ENTRIES-1:0] i_part,
     output logic                     o_ar_load,
-    output ent_t                     o_ar_pick,
+    output logic  [MISS_ENTRIES-1:0] o_ar_pick_vec,
 
     // Read requests
     output logic  o_ar_valid,
@@ -143,14 +143,63 @@ module dbl_mshr_read
   end
 
   // ---------------------------------------------------------------------------
+  // Quota per entry
+  // ---------------------------------------------------------------------------
+
+  // Each entry looks up its partition in all four registered quota vectors
+  // at once, and the bind of the last cycle only selects among the four
+  // results, as it does for the partition flags above.
+  logic [MISS_ENTRIES-1:0][  PARTITIONS-1:0] part_vec;
+  logic [  PARTITIONS-1:0][MISS_ENTRIES-1:0] part_col;
+  logic [MISS_ENTRIES-1:0]                   entry_plain;
+  logic [MISS_ENTRIES-1:0]                   entry_self;
+  logic [MISS_ENTRIES-1:0]                   entry_below;
+  logic [MISS_ENTRIES-1:0]                   entry_above;
+  logic [MISS_ENTRIES-1:0]                   entry_bound;
+  logic [MISS_ENTRIES-1:0]                   entry_quota;
+
+  always_comb begin
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      part_vec[e]    = PARTITIONS'(1) << i_part[e];
+      entry_plain[e] = |(part_vec[e] & quota_r);
+      entry_self[e]  = |(part_vec[e] & quota_self_r);
+      entry_below[e] = |(part_vec[e] & quota_below_r);
+      entry_above[e] = |(part_vec[e] & quota_above_r);
+      entry_bound[e] = i_part[e] == bind_part_r;
+      if (!bind_r) begin
+        entry_quota[e] = entry_plain[e];
+      end else if (entry_bound[e]) begin
+        entry_quota[e] = entry_self[e];
+      end else begin
+        entry_quota[e] = bind_below_r ? entry_below[e] : entry_above[e];
+      end
+      for (int p = 0; p < PARTITIONS; p++) begin
+        part_col[p][e] = part_vec[e][p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Oldest waiting entry
   // ---------------------------------------------------------------------------
 
-  logic  [MISS_ENTRIES-1:0] eligible;
-  logic  [MISS_ENTRIES-1:0] pick_vec;
+  // Waiting entries keep their request until they are picked, so their pick
+  // starts from registers alone. A request that arrives this cycle (a victim
+  // resolved in this cycle) only takes part in the lowest-index pick among
+  // the entering entries, which is used when no waiting entry is eligible.
   logic  [MISS_ENTRIES-1:0] enter;
-  logic                     waiting_eligible;
+  logic  [MISS_ENTRIES-1:0] eligible_wait;
+  logic  [MISS_ENTRIES-1:0] eligible_enter;
+  logic  [MISS_ENTRIES-1:0] enter_lower;
+  logic  [MISS_ENTRIES-1:0] oldest_wait;
+  logic  [MISS_ENTRIES-1:0] first_enter;
+  logic  [MISS_ENTRIES-1:0] pick_vec;
+  logic  [  PARTITIONS-1:0] pick_part_vec;
+  logic                     any_wait;
+  logic                     any_enter;
+  part_t                    pick_part;
   ent_t                     ar_pick;
+  addr_t                    ar_addr;
   logic                     ar_load;
   trk_t                     trk_pick;
   logic                     ar_valid_r;
@@ -158,24 +207,45 @@ module dbl_mshr_read
   addr_t                    ar_addr_r;
 
   always_comb begin
+    enter          = i_ar_req & ~waiting_r;
+    eligible_wait  = waiting_r & entry_quota;
+    eligible_enter = enter & entry_quota;
+    any_wait       = |eligible_wait;
+    any_enter      = |eligible_enter;
+
     for (int e = 0; e < MISS_ENTRIES; e++) begin
-      eligible[e] = i_ar_req[e] && quota[i_part[e]];
+      oldest_wait[e] = eligible_wait[e] && ((older_r[e] & eligible_wait) == '0);
     end
-    waiting_eligible = |(eligible & waiting_r);
-    for (int e = 0; e < MISS_ENTRIES; e++) begin
-      pick_vec[e] = eligible[e] && ((older_r[e] & eligible) == '0)
-                 && (waiting_r[e] || !waiting_eligible);
+
+    // Lowest set bit, from a prefix OR of logarithmic depth
+    enter_lower = eligible_enter;
+    for (int shift = 1; shift < MISS_ENTRIES; shift = shift * 2) begin
+      enter_lower = enter_lower | (enter_lower << shift);
     end
-    ar_pick  = first_ent(pick_vec);
+    first_enter = eligible_enter & ~(enter_lower << 1);
+
+    pick_vec = any_wait ? oldest_wait : first_enter;
+    ar_load  = (any_wait || any_enter) && (!ar_valid_r || i_ar_ready);
     trk_pick = first_trk(~busy_r);
-    ar_load  = (|eligible) && (!ar_valid_r || i_ar_ready);
+
+    for (int p = 0; p < PARTITIONS; p++) begin
+      pick_part_vec[p] = |(pick_vec & part_col[p]);
+    end
+    pick_part = '0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      pick_part |= pick_part_vec[p] ? part_t'(p) : '0;
+    end
+    ar_pick = '0;
+    ar_addr = '0;
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      ar_pick |= pick_vec[e] ? ent_t'(e) : '0;
+      ar_addr |= pick_vec[e] ? i_addr[e] : '0;
+    end
   end
 
   // An entry entering the wait is younger than every entry already waiting,
-  // and entries entering together are ordered by index. An entering entry has
-  // no row yet, so it is picked only when no waiting entry is eligible.
+  // and entries entering together are ordered by index
   always_comb begin
-    enter = i_ar_req & ~waiting_r;
     for (int e = 0; e < MISS_ENTRIES; e++) begin
       older_nxt[e] = i_ar_req[e] ? (older_r[e] & i_ar_req) : '0;
       if (enter[e]) begin
@@ -185,7 +255,7 @@ module dbl_mshr_read
         end
       end
       if (ar_load) begin
-        older_nxt[e][ar_pick] = 1'b0;
+        older_nxt[e] = older_nxt[e] & ~pick_vec;
       end
     end
   end
@@ -259,19 +329,35 @@ module dbl_mshr_read
   // A tracker freed by a last beat is bound again from the next cycle on
   always_comb begin
     busy_nxt = busy_r;
-    held_nxt = held_r;
     free_nxt = free_r;
 
     if (r_last) begin
       busy_nxt[i_r_trk] = 1'b0;
-      held_nxt[bound_part_r[i_r_trk]] -= count_t'(1);
       free_nxt += count_t'(1);
     end
 
     if (ar_load) begin
       busy_nxt[trk_pick] = 1'b1;
-      held_nxt[i_part[ar_pick]] += count_t'(1);
       free_nxt -= count_t'(1);
+    end
+  end
+
+  // Each count takes one of three values, so the late bind and free flags
+  // only select
+  logic [PARTITIONS-1:0] held_up;
+  logic [PARTITIONS-1:0] held_down;
+
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      held_up[p]   = ar_load && pick_part_vec[p];
+      held_down[p] = r_last && (bound_part_r[i_r_trk] == part_t'(p));
+      if (held_up[p] && !held_down[p]) begin
+        held_nxt[p] = held_r[p] + count_t'(1);
+      end else if (held_down[p] && !held_up[p]) begin
+        held_nxt[p] = held_r[p] - count_t'(1);
+      end else begin
+        held_nxt[p] = held_r[p];
+      end
     end
   end
 
@@ -301,14 +387,14 @@ module dbl_mshr_read
       busy_r        <= busy_nxt;
       held_r        <= held_nxt;
       free_r        <= free_nxt;
-      waiting_r     <= i_ar_req & ~({MISS_ENTRIES{ar_load}} & (MISS_ENTRIES'(1) << ar_pick));
+      waiting_r     <= i_ar_req & ~({MISS_ENTRIES{ar_load}} & pick_vec);
       quota_r       <= quota_nxt;
       quota_self_r  <= quota_self_nxt;
       quota_below_r <= quota_below_nxt;
       quota_above_r <= quota_above_nxt;
       bind_r        <= ar_load;
-      bind_part_r   <= i_part[ar_pick];
-      bind_below_r  <= below_min[i_part[ar_pick]];
+      bind_part_r   <= pick_part;
+      bind_below_r  <= |(pick_part_vec & below_min);
       o_rd_err      <= r_last && r_err_any;
       for (int e = 0; e < MISS_ENTRIES; e++) begin
         older_r[e] <= older_nxt[e];
@@ -324,19 +410,19 @@ module dbl_mshr_read
   always_ff @(posedge i_clk) begin
     if (ar_load) begin
       bound_ent_r[trk_pick]  <= ar_pick;
-      bound_part_r[trk_pick] <= i_part[ar_pick];
+      bound_part_r[trk_pick] <= pick_part;
       ar_trk_r               <= trk_pick;
-      ar_addr_r              <= i_addr[ar_pick];
+      ar_addr_r              <= ar_addr;
     end
   end
 
-  assign o_ar_load  = ar_load;
-  assign o_ar_pick  = ar_pick;
-  assign o_ar_valid = ar_valid_r;
-  assign o_ar_trk   = ar_trk_r;
-  assign o_ar_addr  = ar_addr_r;
-  assign o_rid_ent  = bound_ent_r[i_rid];
-  assign o_trk_busy = busy_r;
+  assign o_ar_load     = ar_load;
+  assign o_ar_pick_vec = pick_vec;
+  assign o_ar_valid    = ar_valid_r;
+  assign o_ar_trk      = ar_trk_r;
+  assign o_ar_addr     = ar_addr_r;
+  assign o_rid_ent     = bound_ent_r[i_rid];
+  assign o_trk_busy    = busy_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -401,10 +487,37 @@ module dbl_mshr_read
   else $error("dbl_mshr_read: tracker binding differs from the outstanding reads");
 
   a_pick_oldest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |-> (pick_vec != '0) && $onehot0(
-      pick_vec & waiting_r
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |-> $onehot(pick_vec))
   else $error("dbl_mshr_read: no single oldest waiting entry");
+
+  a_wait_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (waiting_r & ~i_ar_req) == '0)
+  else $error("dbl_mshr_read: a waiting entry dropped its read request");
+
+  // Reference pick over all requests at once: the oldest eligible waiting
+  // entry, else the lowest eligible entering one
+  logic [MISS_ENTRIES-1:0] ref_eligible;
+  logic [MISS_ENTRIES-1:0] ref_pick_vec;
+  logic                    ref_waiting_eligible;
+
+  always_comb begin
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      ref_eligible[e] = i_ar_req[e] && quota[i_part[e]];
+    end
+    ref_waiting_eligible = |(ref_eligible & waiting_r);
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      ref_pick_vec[e] = ref_eligible[e] && ((older_r[e] & ref_eligible) == '0)
+                     && (waiting_r[e] || !ref_waiting_eligible);
+    end
+  end
+
+  a_pick_reference :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ar_load == ((ref_eligible != '0) && (!ar_valid_r || i_ar_ready)))
+    && (!ar_load || ((ar_pick == first_ent(
+      ref_pick_vec
+  )) && (pick_part == i_part[ar_pick]) && (ar_addr == i_addr[ar_pick]))))
+  else $error("dbl_mshr_read: pick differs from the reference");
 `endif
 
 endmodule

@@ -39,7 +39,7 @@ module dbl_mshr_step
     // Reads
     input logic [MISS_ENTRIES-1:0] i_read_go,
     input logic                    i_ar_load,
-    input ent_t                    i_ar_pick,
+    input logic [MISS_ENTRIES-1:0] i_ar_pick_vec,
     input logic                    i_r_take,
     input ent_t                    i_r_ent,
     input logic                    i_r_err,
@@ -297,7 +297,7 @@ module dbl_mshr_step
                 end
               end
               default: begin
-                if (i_read_go[t] && i_ar_load && (i_ar_pick == ent_t'(t))) begin
+                if (i_read_go[t] && i_ar_load && i_ar_pick_vec[t]) begin
                   phase_nxt[t] = P_RDATA;
                   beat_nxt[t]  = 1'b0;
                 end else if (i_resolved[t] && i_wbb_clear[t] && !victim_wait_r[t]) begin
@@ -310,7 +310,7 @@ module dbl_mshr_step
         end
 
         P_AR: begin
-          if (i_ar_load && (i_ar_pick == ent_t'(t))) begin
+          if (i_ar_load && i_ar_pick_vec[t]) begin
             phase_nxt[t] = P_RDATA;
             beat_nxt[t]  = 1'b0;
           end

@@ -12,6 +12,7 @@ module dbl_mshr_wait
     // Entry state
     input logic  [MISS_ENTRIES-1:0] i_dec_new,
     input addr_t                i_dec_addr,
+    input seq_t                 i_dec_seq,
     input addr_t [MISS_ENTRIES-1:0] i_addr,
     input seq_t  [MISS_ENTRIES-1:0] i_seq,
     input logic  [MISS_ENTRIES-1:0] i_reading,
@@ -51,16 +52,15 @@ module dbl_mshr_wait
   seq_t                   mark_r;
   seq_t                   resolved_r;
   logic [MISS_ENTRIES-1:0]    marked_r;
-  logic [MISS_ENTRIES-1:0]    resolved_seen_r;
+  logic [MISS_ENTRIES-1:0]    resolved_early_r;
+  logic [MISS_ENTRIES-1:0]    resolved_next_r;
 
   // ---------------------------------------------------------------------------
   // Victim and write-back waits
   // ---------------------------------------------------------------------------
 
   seq_t                   mark_gap     [MISS_ENTRIES];
-  seq_t                   resolved_gap [MISS_ENTRIES];
   logic [MISS_ENTRIES-1:0]    marked_now;
-  logic [MISS_ENTRIES-1:0]    resolved_now_vec;
   seq_t                   resolved_now;
   logic [WBB_ENTRIES-1:0] wbb_done_vec;
   logic [WBB_ENTRIES-1:0] wbb_new_vec;
@@ -82,21 +82,50 @@ module dbl_mshr_wait
     end
 
     // The resolution pulse counts in its own cycle, because the WBB entry of
-    // a dirty victim was taken at least a cycle before.
+    // a dirty victim was taken at least a cycle before. The pulse only selects
+    // between two flags registered a cycle ahead (below), so a read can issue
+    // in the cycle of its resolution without a compare on the pulse.
     resolved_now = i_resolved_valid ? i_resolved_seq : resolved_r;
 
     // The modular compare holds only while the counts are less than half the
     // range past an entry's seq, and an entry can wait longer than that on
     // its write-back, so both results are kept once seen.
     for (int t = 0; t < MISS_ENTRIES; t++) begin
-      mark_gap[t]         = mark_r - i_seq[t];
-      resolved_gap[t]     = resolved_now - i_seq[t];
-      marked_now[t]       = !mark_gap[t][SEQ_W-1];
-      resolved_now_vec[t] = !resolved_gap[t][SEQ_W-1];
-      o_marked[t]         = marked_r[t] || marked_now[t];
-      o_resolved[t]       = resolved_seen_r[t] || resolved_now_vec[t];
+      mark_gap[t]    = mark_r - i_seq[t];
+      marked_now[t]  = !mark_gap[t][SEQ_W-1];
+      o_marked[t]    = marked_r[t] || marked_now[t];
+      o_resolved[t]  = resolved_early_r[t] || (i_resolved_valid && resolved_next_r[t]);
       o_wbb_clear[t] = (wbb_dep_r[t] == '0);
       o_wbb_err[t]   = i_wbb_done_valid && i_wbb_done_err && wbb_dep_r[t][i_wbb_done_idx];
+    end
+  end
+
+  // Resolution one pulse ahead
+  //
+  // Victims resolve in command order, one seq a pulse, so the next pulse
+  // carries resolved_now + 1. An entry is resolved without a pulse once seen
+  // (or, for a new seq, once resolved_now has passed it), and a pulse adds
+  // the entries whose seq that next value reaches.
+  seq_t                    resolved_step;
+  seq_t                    dec_gap;
+  seq_t                    dec_next_gap;
+  seq_t                    next_gap    [MISS_ENTRIES];
+  logic [MISS_ENTRIES-1:0] resolved_early_nxt;
+  logic [MISS_ENTRIES-1:0] resolved_next_nxt;
+
+  always_comb begin
+    resolved_step = resolved_now + seq_t'(1);
+    dec_gap       = resolved_now - i_dec_seq;
+    dec_next_gap  = resolved_step - i_dec_seq;
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      next_gap[t] = resolved_step - i_seq[t];
+      if (i_dec_new[t]) begin
+        resolved_early_nxt[t] = !dec_gap[SEQ_W-1];
+        resolved_next_nxt[t]  = !dec_next_gap[SEQ_W-1];
+      end else begin
+        resolved_early_nxt[t] = o_resolved[t];
+        resolved_next_nxt[t]  = !next_gap[t][SEQ_W-1];
+      end
     end
   end
 
@@ -132,10 +161,11 @@ module dbl_mshr_wait
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mark_r          <= '0;
-      resolved_r      <= '0;
-      marked_r        <= '0;
-      resolved_seen_r <= '0;
+      mark_r           <= '0;
+      resolved_r       <= '0;
+      marked_r         <= '0;
+      resolved_early_r <= '0;
+      resolved_next_r  <= '0;
       for (int t = 0; t < MISS_ENTRIES; t++) begin
         wbb_dep_r[t] <= '0;
       end
@@ -146,12 +176,24 @@ module dbl_mshr_wait
       if (i_resolved_valid) begin
         resolved_r <= i_resolved_seq;
       end
-      marked_r        <= o_marked & ~i_dec_new;
-      resolved_seen_r <= o_resolved & ~i_dec_new;
+      marked_r         <= o_marked & ~i_dec_new;
+      resolved_early_r <= resolved_early_nxt;
+      resolved_next_r  <= resolved_next_nxt;
       for (int t = 0; t < MISS_ENTRIES; t++) begin
         wbb_dep_r[t] <= wbb_dep_nxt[t];
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_resolved_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_resolved_valid |-> (i_resolved_seq == resolved_r + seq_t'(1)))
+  else $error("dbl_mshr_wait: resolution pulse skipped a seq");
+`endif
 
 endmodule
