@@ -139,10 +139,12 @@ module dbl_mshr_chain
       // Append, push front and pop
       head_mid  = head_r[t];
       chain_mid = chain_r[t];
+      // A decision merges into one entry at most, so its tail is OR-selected
+      // rather than through a priority chain over every entry
       if (dec_merge[t]) begin
         if (chain_r[t]) begin
           link_append     = 1'b1;
-          link_append_idx = tail_r[t];
+          link_append_idx |= tail_r[t];
         end else begin
           head_mid = i_dec_slot;
         end
