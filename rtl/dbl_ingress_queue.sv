@@ -215,9 +215,13 @@ module dbl_ingress_queue
   end
 
   // The partition of a new request arrives late, so the last beat is linked
-  // behind the tail of every queue that stays live. Only the tail of the
-  // request's own queue keeps the link, because a tail's link is never read
-  // before the next enqueue on that queue writes it again.
+  // behind the tail of every live queue. Only the tail of the request's own
+  // queue keeps the link, because a tail's link is never read before the next
+  // enqueue on that queue writes it again.
+  //
+  // The link is also written behind a tail that is granted in this cycle and
+  // empties its queue. That slot has left the queue and its link is written
+  // again before it is read, so the late grant stays off the link enables.
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
       enq_onehot[p] = i_last && (i_req_part == part_t'(p));
@@ -228,7 +232,7 @@ module dbl_ingress_queue
     for (int s = 0; s < POOL_SLOTS; s++) begin
       link_at[s] = 1'b0;
       for (int p = 0; p < PARTITIONS; p++) begin
-        if (queue_tail_r[p] == slot_t'(s)) link_at[s] |= i_last && link_ok[p];
+        if (queue_tail_r[p] == slot_t'(s)) link_at[s] |= i_last && queue_valid_r[p];
       end
     end
   end
