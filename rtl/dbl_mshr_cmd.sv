@@ -69,16 +69,22 @@ module dbl_mshr_cmd
   fptr_t rel_fptr;
   addr_t wbb_addr;
 
+  logic [MISS_ENTRIES-1:0] wbb_pick_vec;
+
   always_comb begin
     cmd_pick = rr_ent(i_cmd_req, cmd_last_r);
     rel_pick = first_ent(i_rel_req);
-    wbb_pick = first_ent(i_wbb_req);
+
+    // The write-back request feeds the buffer's address compares in the same
+    // cycle, so it is picked one-hot with a log-depth lowest-bit search
+    wbb_pick_vec = first_ent_vec(i_wbb_req);
 
     // Picked fields selected one-hot, because MISS_ENTRIES is not a power of
     // two and an indexed read could pass the end of the arrays
     cmd_word = '0;
     rel_fptr = '0;
     wbb_addr = '0;
+    wbb_pick = '0;
     for (int e = 0; e < MISS_ENTRIES; e++) begin
       if (cmd_pick == ent_t'(e)) begin
         cmd_word |= i_cmd_word[e];
@@ -86,8 +92,9 @@ module dbl_mshr_cmd
       if (rel_pick == ent_t'(e)) begin
         rel_fptr |= i_fptr[e];
       end
-      if (wbb_pick == ent_t'(e)) begin
+      if (wbb_pick_vec[e]) begin
         wbb_addr |= i_addr[e];
+        wbb_pick |= ent_t'(e);
       end
     end
 

@@ -190,7 +190,6 @@ module dbl_mshr_read
   logic  [MISS_ENTRIES-1:0] enter;
   logic  [MISS_ENTRIES-1:0] eligible_wait;
   logic  [MISS_ENTRIES-1:0] eligible_enter;
-  logic  [MISS_ENTRIES-1:0] enter_lower;
   logic  [MISS_ENTRIES-1:0] oldest_wait;
   logic  [MISS_ENTRIES-1:0] first_enter;
   logic  [MISS_ENTRIES-1:0] pick_vec;
@@ -217,13 +216,7 @@ module dbl_mshr_read
       oldest_wait[e] = eligible_wait[e] && ((older_r[e] & eligible_wait) == '0);
     end
 
-    // Lowest set bit, from a prefix OR of logarithmic depth
-    enter_lower = eligible_enter;
-    for (int shift = 1; shift < MISS_ENTRIES; shift = shift * 2) begin
-      enter_lower = enter_lower | (enter_lower << shift);
-    end
-    first_enter = eligible_enter & ~(enter_lower << 1);
-
+    first_enter = first_ent_vec(eligible_enter);
     pick_vec = any_wait ? oldest_wait : first_enter;
     ar_load  = (any_wait || any_enter) && (!ar_valid_r || i_ar_ready);
     trk_pick = first_trk(~busy_r);

@@ -413,6 +413,16 @@ package dbl_pkg;
     return idx;
   endfunction
 
+  // Lowest set bit as a one-hot vector, from a prefix OR of logarithmic depth
+  function automatic logic [MISS_ENTRIES-1:0] first_ent_vec(input logic [MISS_ENTRIES-1:0] req);
+    logic [MISS_ENTRIES-1:0] lower;
+    lower = req;
+    for (int shift = 1; shift < MISS_ENTRIES; shift = shift * 2) begin
+      lower = lower | (lower << shift);
+    end
+    return req & ~(lower << 1);
+  endfunction
+
   // Round-robin pick after the last grant
   function automatic ent_t rr_ent(input logic [MISS_ENTRIES-1:0] req, input ent_t last);
     logic [MISS_ENTRIES-1:0] upper;
