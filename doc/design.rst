@@ -736,6 +736,30 @@ address in that cycle, so its AR is valid two cycles after the decision. The
 tracker is freed in the cycle its last R beat is taken, whatever the
 response, and the next load can bind it in the following cycle.
 
+The load and the bind are decided in one cycle, from registers wherever the
+order allows it:
+
+* An entry in the wait set keeps its read request until it is picked
+  (``a_wait_kept``), so the age-matrix pick over the set uses only the set,
+  the matrix, the entries' partitions and the registered quota.
+* An entry whose waits are met in this cycle (its victim resolved by this
+  cycle's pulse) takes part only in a lowest-index pick among the entering
+  entries, and that pick is used when no entry of the set passes the quota.
+* Each entry reads its partition's flag from the four registered quota
+  vectors, and the bind of the previous cycle selects among the four
+  results.
+* The pick stays one-hot through the AR address, the phase step of the
+  entry and the count of the bound partition, which takes its current
+  value, one more or one less.
+
+An assertion (``a_pick_reference``) compares every load with a pick over all
+requests at once. The resolution of each entry is also registered a cycle
+ahead. Victims resolve one ``seq`` per pulse in command order, so the next
+pulse always carries the ``seq`` after the last one resolved
+(``a_resolved_step``). Each entry keeps one flag for resolved without a pulse
+and one for resolved by the next pulse, and the pulse only selects between
+them.
+
 Partition ``p`` may bind a tracker while its bound trackers ``T[p]`` are
 below ``MAX[p]``, at least one tracker is free, and either ``T[p] < MIN[p]``
 or the free trackers exceed the sum over all partitions of
@@ -1045,7 +1069,8 @@ waits for it through its own flag.
 
 The tracker quota counts bound trackers per partition in registers
 (``held_r``) beside a free count, and the registered quota test is computed
-from them with the sum of unused minimums. The free-entry search for the
+from them with the sum of unused minimums. The AR pick and the bind take
+the registered and late parts of their inputs apart, as section 7.3 gives. The free-entry search for the
 decision is a tree over ``MISS_ENTRIES`` padded to a power of two.
 
 9.7 Registers and region walker
