@@ -15,8 +15,8 @@ to 6 is the static timing of the synthesized netlist with estimated wires and
 an ideal clock. The reset input is not timed before placement.
 
 Two builds were synthesized, and the figures of sections 2 to 4 and 6 come
-from one run of each on the RTL with the registered tracker reserve of
-``dbl_ingress`` (section 5) and the later admission changes of the unit:
+from one run of each on the RTL with the AR-issue pick of ``dbl_mshr_read``
+described in section 5:
 
 - the full-size slice, by ``make synth`` from ``rtl/dbl_full.f``
 - the 128 KB slice, by ``make synth-layout`` from ``rtl/dbl_layout.f``
@@ -29,8 +29,8 @@ is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 365,743 cells and 466 macros. Its worst slack is
--300.6 ps, in ``u_mshr`` (section 6). The table below gives the figures of
+The full-size build has 388,807 cells and 466 macros. Its worst slack is
+-64.3 ps, in ``u_tag`` (section 6). The table below gives the figures of
 each unit from ``make synth``.
 
 .. list-table::
@@ -44,49 +44,49 @@ each unit from ``make synth``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 60,917
+     - 63,287
      - 8,639
      - 10 fakeregfile_64x64
-     - 46
-     - ``u_ingress.u_queue.blocked_r[35]``
+     - 59
+     - ``u_ingress.u_out.out_req_r[38]``
    * - ``u_idx``
-     - 5,019
+     - 5,123
      - 1,003
      - none
-     - 159
-     - ``u_idx.g_skew[1].u_perm.stage1_r[23]``
+     - 131
+     - ``u_idx.g_skew[1].u_perm.stage1_r[2]``
    * - ``u_tag``
-     - 57,398
+     - 59,589
      - 3,240
      - 48 fakeram7_2048x39
-     - 81
-     - ``u_tag.cmp_dom_r[6]``
+     - -64
+     - ``u_tag.d_hit_r``
    * - ``u_repl``
-     - 19,381
+     - 20,165
      - 3,725
      - 130 fakeregfile_128x64
-     - 221
-     - ``u_repl.u_cmd_fifo.count_r[2]``
+     - 210
+     - ``u_repl.u_draw.gen_count_r[41]``
    * - ``u_mshr``
-     - 102,818
-     - 12,056
+     - 111,191
+     - 12,096
      - 7 fakeregfile_32x46
-     - -301
-     - ``u_mshr.u_ent.u_read.held_r[67]``
+     - 43
+     - ``u_mshr.u_ent.u_step.phase_r[38][1]``
    * - ``u_data``
-     - 94,633
+     - 103,452
      - 11,016
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 134
-     - ``u_data.g_bank[0].g_half[0].u_ram.g_macro.g_row[4].g_col[0].g_256x256.u_macro.addr_in[5]``
+     - 304
+     - ``u_data.g_bank[3].g_half[1].u_ram.g_macro.g_row[9].g_col[0].g_256x256.u_macro.ce_in``
    * - ``u_csr``
-     - 10,853
+     - 11,359
      - 2,413
      - none
-     - 426
-     - ``u_csr.u_walk.rd_out_r[2]``
+     - 539
+     - ``u_csr.u_walk.scan_r[11]``
    * - ``top``
-     - 14,724
+     - 14,641
      - 
      - 
      - 
@@ -95,9 +95,9 @@ each unit from ``make synth``.
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 295,531 cells and 78 macros. Its worst slack is
--141.6 ps, in ``u_mshr`` (section 6). The table below gives the figures of
-each unit from ``make synth-layout``.
+The 128 KB build has 298,521 cells and 78 macros. Its worst slack is
++51.1 ps, in ``u_ingress``, and no path misses the clock. The table below
+gives the figures of each unit from ``make synth-layout``.
 
 .. list-table::
    :header-rows: 1
@@ -110,49 +110,49 @@ each unit from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 60,778
-     - 8,638
+     - 60,827
+     - 8,639
      - 10 fakeregfile_64x64
-     - -6
-     - ``u_ingress.u_queue.slot_next_r[1][2]``
+     - 51
+     - ``u_ingress.u_out.out_req_r[11]``
    * - ``u_idx``
-     - 5,011
+     - 4,835
      - 971
      - none
-     - 406
-     - ``u_idx.g_skew[1].u_perm.stage1_r[40]``
+     - 267
+     - ``u_idx.g_skew[1].u_perm.stage1_r[22]``
    * - ``u_tag``
-     - 45,976
+     - 45,977
      - 2,904
      - 24 fakeram7_128x64
-     - 229
-     - ``u_tag.cmp_addr_r[0]``
+     - 284
+     - ``u_tag.d_hit_r``
    * - ``u_repl``
-     - 14,179
+     - 14,086
      - 3,501
      - 6 fakeregfile_128x64
-     - 321
-     - ``u_repl.u_cmd_fifo.count_r[2]``
+     - 322
+     - ``u_repl.u_draw.gen_count_r[41]``
    * - ``u_mshr``
-     - 100,749
-     - 11,888
+     - 103,979
+     - 11,927
      - 7 fakeregfile_32x46
-     - -142
-     - ``u_mshr.u_ent.u_read.held_r[71]``
+     - 121
+     - ``u_mshr.u_ent.u_read.quota_self_r[8]``
    * - ``u_data``
-     - 43,341
+     - 43,519
      - 10,960
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 399
-     - ``u_data.u_cmdq.count_r[2]``
+     - 557
+     - ``u_data.g_bank[3].g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.ce_in``
    * - ``u_csr``
-     - 10,938
+     - 10,757
      - 2,409
      - none
-     - 494
+     - 660
      - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 14,559
+     - 14,541
      - 
      - 
      - 
@@ -168,14 +168,14 @@ below gives the worst slack of the paths that end in the stage registers of
 =====================================  ==============  =====================
 Stage                                  ``make synth``  ``make synth-layout``
 =====================================  ==============  =====================
-Stage 1, rounds 0 to 2 (``stage1_r``)  393             414
-Stage 2, rounds 3 to 5 (``stage2_r``)  821             912
+Stage 1, rounds 0 to 2 (``stage1_r``)  131             267
+Stage 2, rounds 3 to 5 (``stage2_r``)  838             874
 =====================================  ==============  =====================
 
 Stage 1 starts at the conflict engine state of ``dbl_tag``
 (``u_tag.u_conf.state_r``) and stage 2 at the tweak register of stage 1
-(``tweak1_r``). Both stages meet the clock with more than an eighth of the
-period to spare.
+(``tweak1_r``). Both stages meet the clock, stage 1 of the full-size build
+with the least margin (131 ps).
 
 5. Timing Changes
 =================
@@ -230,6 +230,20 @@ with the same script, constraints and settings.
        changes.
      - -0.8, -36
      - met, met
+   * - ``u_repl.resolved_valid_r`` and ``u_mshr.u_ent.u_read.bind_part_r``
+       to ``u_mshr.u_ent.u_read.held_r``
+     - The age-matrix pick runs over the waiting entries alone, which are
+       registered. A read whose victim resolves in the cycle enters a
+       lowest-index pick that is used only when no waiting entry passes the
+       quota. The quota of each entry, the resolution of each entry and the
+       pick's partition come from registers or one-hot selects (section 5.1).
+     - -300.6, -141.6
+     - 370.4, 214.2
+   * - ``u_ingress.u_credit.use_none_r`` to ``u_ingress.u_queue.slot_next_r``
+     - The link behind each live tail is written whatever the grant of the
+       cycle, so the grant no longer reaches the link enables.
+     - 45.5, -6.1
+     - 1,136.6, 1,076.3
 
 After the read register, the worst path from any input port into
 ``u_mshr`` starts at ``i_axi_bid``, and that is the figure given for it.
@@ -258,6 +272,31 @@ candidate entries against the entries the 32 trackers hold.
 In both builds the paths of the tracker reserve are no longer among the ten
 worst endpoints of ``u_ingress``.
 
+5.1 Read Issue
+--------------
+
+The read issue of ``dbl_mshr_read`` picks the oldest eligible read and binds
+its tracker in one cycle, as before, and it picks the same entry in every
+cycle (``a_pick_reference`` compares each load with a pick over all requests
+at once). The slack after the change comes from the same runs as sections 2
+and 3, reported to the ``held_r`` endpoints. The worst path into ``held_r``
+now starts at the entries' partition registers (full) and at the registered
+quota (128 KB).
+
+The pick was changed in two steps. Moving the waiting entries' pick onto
+registers and keeping the pick one-hot into the counts took the worst path
+of ``u_mshr`` off ``held_r``, but it then ended at the phase registers of
+the miss entries (-249.6 ps at full size), through the encoded pick and its
+decode in ``dbl_mshr_step``. The phase step now takes the one-hot pick, each entry's
+quota is read from the four registered quota vectors, and ``dbl_mshr_wait``
+registers each entry's resolution one pulse ahead. The worst path into the
+phase registers now comes from the decision (``u_tag.d_first_r``), at +42.9
+ps (full) and +228.4 ps (128 KB).
+
+Two paths of ``dbl_mshr`` outside the read issue missed the clock in the runs
+between these steps, because synthesis had built them as ripple chains over
+the 40 entries. Both are now written as one-hot selects (section 6).
+
 6. Failing Paths
 ================
 
@@ -271,25 +310,40 @@ and 3, and the paths that missed it in earlier runs.
    * - Path
      - Slack (full, 128 KB)
      - Cause and state
+   * - ``u_tag.cmp_set_r`` to ``u_tag.d_hit_r``
+     - -64.3, 283.8
+     - The tag compare into the hit flag of the decision stage. The RTL of
+       ``dbl_tag`` was not changed. No endpoint of ``u_tag`` was below +81 ps
+       (full) before the read-issue change, and this one had +40.6 ps in a
+       run without the write-back pick change of section 6. It is not fixed.
    * - ``u_repl.resolved_valid_r`` to ``u_mshr.u_ent.u_read.held_r``
-     - -300.6, -141.6
-     - A victim resolution releases the read requests of the miss entries,
-       which pass the tracker quota, the oldest-entry pick over 40 entries
-       and the bound partition's select into the held tracker counts, all in
-       one cycle. A run that took the held counts one cycle late moved the
-       miss to the quota registers (-169 ps at 128 KB) and was taken back.
-       The read requests must be registered before the pick, with the entry
-       picked in the cycle before masked. It is not fixed in the RTL yet.
+     - 370.4, 214.2
+     - Missed by 300.6 ps and 141.6 ps before the read-issue change (section
+       5.1).
    * - ``u_ingress.u_credit.use_none_r`` to ``u_ingress.u_queue.slot_next_r``
-     - +45.5, -6.1
-     - The quota flags select the queue's next link through the grant. The
-       replay and walker turns and the registered minimums and maximums took
-       the earlier miss of this path (-64.7 ps at full size) to the figures
-       given.
+     - 1,136.6, 1,076.3
+     - Missed by 64.7 ps at full size in an earlier run and by 6.1 ps at
+       128 KB before the grant was taken off the link enables (section 5).
+   * - ``u_tag.u_dec.dec_r`` to ``u_mshr.u_ent.u_chain.link_r``
+     - 872.1, 828.5
+     - Missed by 118.3 ps at full size in one run, through a priority chain
+       that selected the tail of the merged entry. The tail is now OR-selected
+       by the one-hot merge.
+   * - ``u_mshr.u_ent.u_step.phase_r`` to ``u_mshr.u_wbb.older_r``
+     - met, met
+     - Missed by 3.5 ps at 128 KB in one run, through a priority chain that
+       synthesis had built for the pick of the entries' own write-back
+       requests and its address select. The pick is now one-hot, from a
+       prefix search of log depth. The worst endpoints
+       of ``u_mshr`` are +42.9 ps and +121.4 ps (sections 2 and 3).
    * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
      - met, met
      - Missed by 0.8 ps and 36 ps in earlier runs. The reserve sum is now
        registered (section 5).
+
+Synthesis trades spare time for area, so a path that is not changed can move
+by some 100 ps between runs of slightly different RTL. The tag compare above
+is such a path.
 
 7. Layout
 =========
