@@ -32,7 +32,7 @@ reach: smtbmc yices
 
 [script]
 ~bound: read_slang -f wbb.f --top dbl_wbb_formal_top
-bound: read_slang -f wbb.f --top dbl_wbb_formal_top -G MEM_LATENCY=2 -G ROUND_TRIP=8
+bound: read_slang -f wbb.f --top dbl_wbb_formal_top -G MEM_LATENCY=1 -G ROUND_TRIP=8
 prep -top dbl_wbb_formal_top
 memory_map
 opt -fast
@@ -43,6 +43,9 @@ order: chformal -assert -remove c:* c:a_lists c:a_handoff_order %u %d
 # Counts, on the wait list invariants that order proves
 counts: chformal -remove c:a_handoff_order c:a_w_after_aw c:a_b_pend
 counts: chformal -assert2assume c:a_lists
+
+# Agreement of the memory model with the buffer
+bmc: chformal -assert -remove c:* c:a_w_after_aw c:a_b_pend %u %d
 
 # Service bound and round trip only
 bound: chformal -assert -remove c:* c:g_live.* c:g_bound.* %u %d

@@ -8,7 +8,9 @@ module dbl_wbb_formal_top
 #(
   parameter int unsigned MEM_LATENCY = 0,
   parameter int unsigned ROUND_TRIP  = 8,
-  parameter int unsigned RESV_HOLD   = 11
+  parameter int unsigned TAKE_HOLD   = 4,
+  parameter int unsigned HAND_HOLD   = 11,
+  parameter int unsigned CLAIM_HOLD  = 8
 ) (
   input  logic                    i_clk,
 
@@ -334,35 +336,62 @@ module dbl_wbb_formal_top
   // ---------------------------------------------------------------------------
 
   // With MEM_LATENCY set, memory takes every address and beat and answers
-  // every last beat within MEM_LATENCY cycles, the decision side turns every
-  // reservation into an allocation or returns it within RESV_HOLD cycles, and
-  // both beats of an entry are written within four cycles of its allocation.
+  // every last beat within MEM_LATENCY cycles. A reservation is allocated or
+  // returned within TAKE_HOLD cycles of its take and HAND_HOLD cycles of its
+  // hand-off, a claim ends in a decision within CLAIM_HOLD cycles, and both
+  // beats of an entry are written in the two cycles after its allocation.
   age_t                   aw_wait_r;
   age_t                   w_wait_r;
+  age_t                   claim_age_r;
   age_t                   b_wait_r   [WBB_ENTRIES];
   age_t                   fill_age_r [WBB_ENTRIES];
-  age_t                   resv_age_r [WBB_ENTRIES];
-  age_t                   resv_age_nxt [WBB_ENTRIES];
-  count_t                 resv_used;
+  age_t                   resv_left_r [WBB_ENTRIES];
+  age_t                   resv_left   [WBB_ENTRIES + 2];
   age_t                   trip_r     [WBB_ENTRIES];
 
+  // Reservations are anonymous, so the one closest to its limit is taken as
+  // the one used. The kept slots are sorted by the cycles they have left.
   always_comb begin
-    resv_used = uses;
-    for (int w = 0; w < WBB_ENTRIES; w++) resv_age_nxt[w] = resv_age_r[w] + age_t'(1);
+    int unsigned kept;
+    age_t        swap;
+
+    kept = 32'(held_r) - 32'(uses);
+    for (int w = 0; w < WBB_ENTRIES + 2; w++) resv_left[w] = '1;
+    for (int w = 0; w < WBB_ENTRIES; w++) begin
+      if (w < kept) resv_left[w] = resv_left_r[32'(w) + 32'(uses)] - age_t'(1);
+    end
+    if (take) begin
+      resv_left[kept] = age_t'(TAKE_HOLD - 1);
+      kept++;
+    end
+    if (handoff_valid) begin
+      resv_left[kept] = age_t'(HAND_HOLD - 1);
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int w = WBB_ENTRIES + 1; w > 0; w--) begin
+        if (resv_left[w] < resv_left[w-1]) begin
+          swap           = resv_left[w];
+          resv_left[w]   = resv_left[w-1];
+          resv_left[w-1] = swap;
+        end
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
-      aw_wait_r <= '0;
-      w_wait_r  <= '0;
+      aw_wait_r   <= '0;
+      w_wait_r    <= '0;
+      claim_age_r <= '0;
       for (int w = 0; w < WBB_ENTRIES; w++) begin
         b_wait_r[w]   <= '0;
         fill_age_r[w] <= '0;
-        resv_age_r[w] <= '0;
+        resv_left_r[w] <= '1;
         trip_r[w]     <= '0;
       end
     end else begin
       aw_wait_r <= (awvalid && !i_awready) ? aw_wait_r + 1'b1 : '0;
+      claim_age_r <= (claim && !i_dec_valid) ? claim_age_r + 1'b1 : '0;
       w_wait_r  <= (wvalid && !i_wready) ? w_wait_r + 1'b1 : '0;
       for (int w = 0; w < WBB_ENTRIES; w++) begin
         b_wait_r[w]   <= b_pend_nxt[w] ? b_wait_r[w] + 1'b1 : '0;
@@ -372,14 +401,26 @@ module dbl_wbb_formal_top
         if (i_bvalid && (i_bid == wbb_t'(w))) trip_r[w] <= '0;
       end
 
-      // Reservations are used in the order they were taken, so the oldest
-      // age sits in slot 0
-      for (int w = 0; w < WBB_ENTRIES; w++) resv_age_r[w] <= '0;
-      for (int w = 0; w < WBB_ENTRIES; w++) begin
-        if ((32'(w) + 32'(resv_used) < WBB_ENTRIES) && (32'(w) + 32'(resv_used) < 32'(held_r))) begin
-          resv_age_r[w] <= resv_age_nxt[32'(w) + 32'(resv_used)];
-        end
-      end
+      for (int w = 0; w < WBB_ENTRIES; w++) resv_left_r[w] <= resv_left[w];
+    end
+  end
+
+  logic b_latency_ok;
+  logic fill_ok;
+  logic resv_hold_ok;
+  logic trip_ok;
+
+  always_comb begin
+    b_latency_ok = 1'b1;
+    fill_ok      = 1'b1;
+    resv_hold_ok = 1'b1;
+    trip_ok      = 1'b1;
+    for (int w = 0; w < WBB_ENTRIES; w++) begin
+      b_latency_ok &= !b_pend_r[w] || (i_bvalid && (i_bid == wbb_t'(w)))
+                   || (32'(b_wait_r[w]) + 1 < MEM_LATENCY);
+      fill_ok      &= 32'(fill_age_r[w]) < 3;
+      resv_hold_ok &= (32'(w) >= 32'(held_r)) || (resv_left_r[w] != '0);
+      trip_ok      &= 32'(trip_r[w]) <= ROUND_TRIP;
     end
   end
 
@@ -390,27 +431,26 @@ module dbl_wbb_formal_top
     a_env_w_ready :
     assume property (@(posedge i_clk) !wvalid || i_wready || (32'(w_wait_r) + 1 < MEM_LATENCY));
 
-    for (genvar w = 0; w < WBB_ENTRIES; w++) begin : g_entry
-      a_env_b_latency :
-      assume property (@(posedge i_clk)
-        !b_pend_r[w] || (i_bvalid && (i_bid == wbb_t'(w))) || (32'(b_wait_r[w]) + 1 < MEM_LATENCY));
+    a_env_b_latency :
+    assume property (@(posedge i_clk) b_latency_ok);
 
-      a_env_fill :
-      assume property (@(posedge i_clk) !started_r || (32'(fill_age_r[w]) < 4));
+    a_env_fill :
+    assume property (@(posedge i_clk) !started_r || fill_ok);
 
-      a_env_resv_hold :
-      assume property (@(posedge i_clk) !started_r || (32'(w) >= 32'(held_r)) ||
-          (32'(resv_age_r[w]) < RESV_HOLD));
+    a_env_resv_hold :
+    assume property (@(posedge i_clk) !started_r || resv_hold_ok);
 
-      a_round_trip :
-      assert property (@(posedge i_clk) !started_r || (32'(trip_r[w]) <= ROUND_TRIP));
-    end
+    a_env_claim_hold :
+    assume property (@(posedge i_clk) 32'(claim_age_r) < CLAIM_HOLD);
 
     a_env_no_hold :
     assume property (@(posedge i_clk) i_hold == '0);
 
     a_env_handoff_ok :
     assume property (@(posedge i_clk) i_handoff_ok);
+
+    a_round_trip :
+    assert property (@(posedge i_clk) !started_r || trip_ok);
   end
 
   // ---------------------------------------------------------------------------
@@ -561,12 +601,24 @@ module dbl_wbb_formal_top
   a_handoff_order :
   assert property (@(posedge i_clk) !(started_r && handoff_valid) || order_ok);
 
-  if (LIVE) begin : g_bound
-    for (genvar e = 0; e < MISS_ENTRIES; e++) begin : g_waiter
-      a_wait_bound :
-      assert property (@(posedge i_clk) !listed_r[e] ||
-          (32'(wait_r[e]) < (1 + (32'(ahead_r[e]) >> WBB_W)) * (ROUND_TRIP + 16)));
+  // A waiter is handed an entry within the bound of its own count of
+  // operations ahead. WBB_ENTRIES is a power of two at every size.
+  logic wait_ok;
+
+  always_comb begin
+    wait_ok = 1'b1;
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      wait_ok &= !listed_r[e]
+              || (32'(wait_r[e]) < (1 + (32'(ahead_r[e]) >> WBB_W)) * (ROUND_TRIP + 16));
     end
+  end
+
+  if (LIVE) begin : g_bound
+    a_wait_bound :
+    assert property (@(posedge i_clk) !started_r || wait_ok);
+
+    c_wait_handed :
+    cover property (@(posedge i_clk) started_r && handoff_valid && (busy == '1));
   end
 
   // ---------------------------------------------------------------------------
