@@ -16,7 +16,7 @@ order: depth 2
 counts: mode prove
 counts: depth 2
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 20
 bound: mode bmc
 bound: depth 30
 reach: mode cover
