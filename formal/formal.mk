@@ -10,7 +10,8 @@ FORMAL_TIMEOUT ?= 3600
 # holds the longer runs of formal-deep.
 FORMAL_RUNS      := dbl_draw:formal dbl_draw:layout dbl_draw:full \
                     dbl_formal:safety dbl_bound:tag dbl_part:cut_induct \
-                    dbl_quota:counts dbl_quota:starve
+                    dbl_quota:counts dbl_quota:starve \
+                    dbl_wbb:order dbl_wbb:counts dbl_wbb:bmc
 FORMAL_DEEP_RUNS := dbl_formal:reach_hit dbl_formal:reach_evict \
                     dbl_formal:reach_writeback dbl_formal:reach_release \
                     dbl_formal:reach_replay_hit dbl_formal:deep \
