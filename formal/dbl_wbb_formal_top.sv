@@ -94,40 +94,40 @@ module dbl_wbb_formal_top
   // Units
   // ---------------------------------------------------------------------------
 
-  logic [WBB_W:0]         avail;
-  logic                   handoff_valid;
-  ent_t                   handoff_ent;
-  logic                   claim_r;
-  logic                   claim;
-  logic [WBB_ENTRIES-1:0] busy;
-  logic [WBB_ENTRIES-1:0] filled;
+  logic [WBB_W:0]          avail;
+  logic                    handoff_valid;
+  ent_t                    handoff_ent;
+  logic                    claim_r;
+  logic                    claim;
+  logic [WBB_ENTRIES-1:0]  busy;
+  logic [WBB_ENTRIES-1:0]  filled;
   addr_t [WBB_ENTRIES-1:0] wbb_addr;
-  logic                   new_valid;
-  wbb_t                   new_idx;
-  logic                   new_owned;
-  ent_t                   new_ent;
-  logic                   done_valid;
-  wbb_t                   done_idx;
-  logic                   done_err;
-  logic                   done_owned;
-  ent_t                   done_ent;
-  wbb_t                   alloc_idx;
-  logic                   req_grant;
-  wbb_t                   req_idx;
-  wbb_wr_t                wr;
-  logic                   awvalid;
-  logic [AXI_ID_W-1:0]    awid;
-  logic [AXI_ADDR_W-1:0]  awaddr;
-  logic [7:0]             awlen;
-  logic [2:0]             awsize;
-  logic [1:0]             awburst;
-  logic                   wvalid;
-  logic [AXI_DATA_W-1:0]  wdata;
-  logic [BE_W-1:0]        wstrb;
-  logic                   wlast;
-  logic                   bready;
-  logic                   wr_err;
-  addr_t                  wr_err_addr;
+  logic                    new_valid;
+  wbb_t                    new_idx;
+  logic                    new_owned;
+  ent_t                    new_ent;
+  logic                    done_valid;
+  wbb_t                    done_idx;
+  logic                    done_err;
+  logic                    done_owned;
+  ent_t                    done_ent;
+  wbb_t                    alloc_idx;
+  logic                    req_grant;
+  wbb_t                    req_idx;
+  wbb_wr_t                 wr;
+  logic                    awvalid;
+  logic [AXI_ID_W-1:0]     awid;
+  logic [AXI_ADDR_W-1:0]   awaddr;
+  logic [7:0]              awlen;
+  logic [2:0]              awsize;
+  logic [1:0]              awburst;
+  logic                    wvalid;
+  logic [AXI_DATA_W-1:0]   wdata;
+  logic [BE_W-1:0]         wstrb;
+  logic                    wlast;
+  logic                    bready;
+  logic                    wr_err;
+  addr_t                   wr_err_addr;
 
   always_comb begin
     wr      = '0;
@@ -340,14 +340,14 @@ module dbl_wbb_formal_top
   // returned within TAKE_HOLD cycles of its take and HAND_HOLD cycles of its
   // hand-off, a claim ends in a decision within CLAIM_HOLD cycles, and both
   // beats of an entry are written in the two cycles after its allocation.
-  age_t                   aw_wait_r;
-  age_t                   w_wait_r;
-  age_t                   claim_age_r;
-  age_t                   b_wait_r   [WBB_ENTRIES];
-  age_t                   fill_age_r [WBB_ENTRIES];
-  age_t                   resv_left_r [WBB_ENTRIES];
-  age_t                   resv_left   [WBB_ENTRIES + 2];
-  age_t                   trip_r     [WBB_ENTRIES];
+  age_t aw_wait_r;
+  age_t w_wait_r;
+  age_t claim_age_r;
+  age_t b_wait_r    [WBB_ENTRIES];
+  age_t fill_age_r  [WBB_ENTRIES];
+  age_t resv_left_r [WBB_ENTRIES];
+  age_t resv_left   [WBB_ENTRIES + 2];
+  age_t trip_r      [WBB_ENTRIES];
 
   // Reservations are anonymous, so the one closest to its limit is taken as
   // the one used. The kept slots are sorted by the cycles they have left.
