@@ -410,7 +410,9 @@ lists the findings.
        less one (interface specification, section 8.2).
      - ``v3_tracker_min`` (formal size and 128 KB): the tracker rule holds
        at every AR, but an idle read presents its AR 5 to 6 cycles after
-       its decision against the two of section 8.2, listed. Formal: FORMALV3
+       its decision against the two of section 8.2, listed. Formal:
+       ``a_quota_no_starve`` proved by induction on the read issue unit at
+       the formal size (``quota_starve``)
    * - V4
      - A partition streams dirty write misses, so a miss entry always waits
        for a write-back entry. A walker operation on a removed region never
