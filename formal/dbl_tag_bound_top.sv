@@ -205,7 +205,8 @@ module dbl_tag_bound_top
 
   assign replay_fire = fire && u_tag.is_replay;
   assign replay_new  = replay_fire && !u_tag.u_dec.sel_squash && !u_tag.u_dec.sel_error && u_tag.new_trk;
-  assign dec_primary = u_tag.u_dec.dec_valid_nxt && (u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_PRIMARY);
+  assign dec_primary = u_tag.u_dec.dec_valid_nxt && ((u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_PRIMARY) ||
+      (u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_WBB_WAIT));
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -231,8 +232,8 @@ module dbl_tag_bound_top
   assert property (@(posedge i_clk) !(rst_n && replay_fire) || !u_tag.u_dec.sel_merge);
 
   a_replay_primary :
-  assert property (@(posedge i_clk) !(rst_n && replay_new) || (u_tag.u_dec.dec_valid_nxt &&
-      (u_tag.u_dec.dec_nxt.kind == DEC_REPLAY_PRIMARY) && (u_tag.u_dec.dec_nxt.ent == u_tag.d_req_r.ent)));
+  assert property (@(posedge i_clk) !(rst_n && replay_new) || (dec_primary &&
+      (u_tag.u_dec.dec_nxt.ent == u_tag.d_req_r.ent)));
 
   a_primary_own :
   assert property (@(posedge i_clk) !(rst_n && dec_primary) || (u_tag.is_replay &&
