@@ -5,7 +5,7 @@ Dibbler-LLC Slice Formal Verification
 1. Harnesses
 ============
 
-The formal checks run on four harnesses under SymbiYosys. The table below
+The formal checks run on five harnesses under SymbiYosys. The table below
 lists them with the run files that read them.
 
 ==================================  =================================================================================================  =======================================================
@@ -15,6 +15,7 @@ Harness                             Design under check                          
 ``formal/dbl_draw_formal_top.sv``   The victim draw unit (``dbl_repl_draw``) with its generator, at the formal, layout and full sizes  ``dbl_draw.sby``
 ``formal/dbl_tag_bound_top.sv``     The tag stage (``dbl_tag``) with its RAM, compare and conflict units                               ``dbl_bound.sby``
 ``formal/dbl_quota_formal_top.sv``  The read issue unit (``dbl_mshr_read``), which binds trackers at AR issue                          ``dbl_quota.sby``
+``formal/dbl_wbb_formal_top.sv``    The reservation unit (``dbl_mshr_resv``) with the write-back buffer (``dbl_mshr_wbb``)             ``dbl_wbb.sby``
 ==================================  =================================================================================================  =======================================================
 
 The formal size (``DBL_CFG_FORMAL``) has two skews of 4 sets and 3 ways, 16
@@ -26,8 +27,8 @@ property of the harnesses is a clocked ``assert property`` of one Boolean
 expression, and checks over a whole store are formed in ``always_comb``
 blocks and asserted as one flag. The harnesses read internal state by
 hierarchical reference, so a renamed register of the tag stage, the draw
-unit, the install engine or the miss entries (``u_mshr.u_ent``) breaks their
-elaboration.
+unit, the install engine, the miss entries (``u_mshr.u_ent``), the read
+issue unit or the reservation unit breaks their elaboration.
 
 1.1 Slice harness
 -----------------
@@ -143,10 +144,11 @@ the held operation and checks the redraw and replay rules of property 5
 ``formal/quota.f``) holds the read issue unit ``dbl_mshr_read``, which binds
 trackers to miss entries at AR issue. Every input is free in every cycle:
 the entries that ask for a read and their partitions, the AR handshake and
-the read beats. Two assumptions restrict them. The minimums and maximums are
-constants of the trace that follow the register rules (every maximum from 1
-to ``TRACKERS`` and at least its minimum, the minimums summing to at most
-``TRACKERS - 1``), and a read beat names a bound tracker. The checker module
+the read beats. Three assumptions restrict them. The minimums and maximums
+are constants of the trace that follow the register rules (every maximum
+from 1 to ``TRACKERS`` and at least its minimum, the minimums summing to at
+most ``TRACKERS - 1``), a read beat names a bound tracker, and a waiting
+entry keeps its read request until it is picked. The checker module
 ``dbl_quota_check`` (``formal/dbl_quota_check.sv``) is bound into every
 ``dbl_mshr_read`` by a ``bind`` statement and holds the assertions of the
 table below. Its checks wait after a change of a minimum until every tracker
@@ -157,6 +159,7 @@ Assertion              Statement
 =====================  ============================================================================================================================================
 ``a_quota_counts``     The free count and the counts per partition agree with the bound trackers and their partitions.
 ``a_quota_order``      The waiting reads are in a strict age order, so an eligible read always has an oldest one to pick.
+``a_quota_rows``       Every row of the age matrix names waiting entries only, also the row that a picked entry keeps.
 ``a_quota_flags``      A partition whose registered quota flag is set may take a tracker under the rule of the interface specification, section 8.2, on the current counts.
 ``a_quota_reserve``    The free trackers are at least the sum over all partitions of their unmet minimums.
 ``a_quota_no_starve``  A partition below its minimum with a read waiting is refused a tracker in at most one cycle in a row while another partition holds more than its own minimum.
@@ -165,7 +168,86 @@ Assertion              Statement
 ``a_quota_no_starve`` is the property of the design review, item V3, at the
 formal size. It allows one refusal, because the quota flags are registered
 from the counts of the cycle before and a partition that has just fallen
-below its minimum is seen there only one cycle later.
+below its minimum is seen there only one cycle later. The other five
+assertions are the invariants that its induction needs.
+
+1.6 Write-back reservation harness
+----------------------------------
+
+``dbl_wbb_formal_top`` (``formal/dbl_wbb_formal_top.sv``, file list
+``formal/wbb.f``) holds the reservation unit ``dbl_mshr_resv`` and the
+write-back buffer ``dbl_mshr_wbb``, connected as ``dbl_mshr`` connects them.
+The decisions, the returned reservations, the allocations, the beat writes
+and memory are free in every cycle, under the assumptions of the table
+below. They follow the reservation rules of the interface specification,
+section 8.5. The walker slots are a free constant of the trace. Addresses
+have one free bit, so two entries can hold one address.
+
+==================  ==========================================================================================================================================================
+Assumption          Statement
+==================  ==========================================================================================================================================================
+``a_env_dec``       A decision takes a reservation, drops one or waits, at most one of the three.
+``a_env_take``      A take is made by the decision that holds a claim, or when the count that the tag stage saw a cycle earlier, less its own take of that cycle, is not 0.
+``a_env_claim``     A claim starts only when that count is not 0 and no decision is presented, and it ends with the next decision.
+``a_env_wait``      A wait is decided only when that count is 0 and no claim is held, for a miss entry that does not wait.
+``a_env_uses``      Allocations, drops, give-backs and returned uncached writes never exceed the reservations held.
+``a_env_req_hold``  An uncached write that loses its cycle to a victim allocation asks again in the next cycle.
+``a_env_beat``      Beats are written only to busy entries whose address has not been issued.
+``a_env_b``         A write response comes only for an entry whose last beat memory has taken and which the buffer holds as busy and issued.
+==================  ==========================================================================================================================================================
+
+The claim stands for a decision that has passed its check of the count and
+runs its draws or conflict engine. The harness shows it to the unit from the
+cycle of that check. With ``MEM_LATENCY`` set to M, memory takes every
+address and beat and answers every last beat within M cycles, no entry is
+held behind a read, and the timing of the decision side is limited as the
+table below gives. ``HAND_HOLD`` and the two beat cycles are the terms of
+the all-dirty rate in the interface specification, section 10, and
+``CLAIM_HOLD`` is the four locked draws of section 5.4.
+
+==============  =======  =================================================================================
+Parameter       Default  Limit
+==============  =======  =================================================================================
+``TAKE_HOLD``   4        Cycles from a take to the allocation or return of the reservation.
+``HAND_HOLD``   11       Cycles from a hand-off to the allocation or return of the reservation.
+``CLAIM_HOLD``  8        Cycles from the start of a claim to its decision, four draws of two cycles.
+``ROUND_TRIP``  8        Round trip ``T_w`` of the bound, from the AW handshake to the B handshake.
+==============  =======  =================================================================================
+
+Both beats of an entry are written in the two cycles after its allocation.
+The reservations are anonymous, so the harness takes the one closest to its
+limit as the one used. It keeps its own record of the waiting operations,
+which miss entries wait, which of them are walker operations, and their
+decision order, and checks the assertions of the table below.
+``dbl_resv_check`` (``formal/dbl_resv_check.sv``) is bound into
+``dbl_mshr_resv`` and holds the first three.
+
+===================  ================================================================================================================================================================
+Assertion            Statement
+===================  ================================================================================================================================================================
+``a_resv_entries``   The free count and the busy entries add up to ``WBB_ENTRIES``, so no entry is lost.
+``a_resv_free``      The reservations never exceed the free entries.
+``a_resv_avail``     The count shown to the decision is at most the free entries less the reservations, and 0 while any operation waits.
+``a_resv_held``      The reservation count equals the reservations that the decision side holds, with the returned uncached writes that the unit counts a cycle later.
+``a_alloc_taken``    A victim allocation always finds a free entry, so it is never refused.
+``a_req_granted``    An uncached write allocation that no victim allocation takes the cycle from is granted.
+``a_avail_waiting``  While the harness record holds a waiting operation, the count shown is 0.
+``a_seen_room``      The count that the tag stage uses is never above the free entries less the reservations.
+``a_claim_room``     While a claim is held, a free entry is not reserved.
+``a_lists``          Each wait list holds its waiting operations from the head in decision order, and its pointers agree with its count.
+``a_handoff_order``  A freed entry is handed to the oldest waiting walker operation, and with none waiting to the waiting miss entry decided first.
+``a_w_after_aw``     Write data comes only after the address of its burst.
+``a_b_pend``         Every write that the memory model holds as open is busy and issued in the buffer.
+``a_round_trip``     With M set, every write is answered within ``ROUND_TRIP`` cycles of its AW handshake.
+``a_wait_bound``     With M set, a waiting operation is handed an entry within (1 + floor(N / ``WBB_ENTRIES``)) x (``ROUND_TRIP`` + 16) cycles of its decision.
+===================  ================================================================================================================================================================
+
+In ``a_wait_bound``, N counts the operations that were waiting when the
+operation was decided, and for a miss entry also the walker operations
+decided while it waits, because these are served first. The covers
+``c_handoff_miss``, ``c_handoff_walker_first`` and ``c_two_waiting`` show a
+hand-off to a miss entry, a walker operation served ahead of a waiting miss
+entry, and two waiting operations with the buffer full.
 
 2. Abstractions
 ===============
@@ -342,8 +424,8 @@ No.  Assertion               Harness  Expression
 5    ``a_try_ends``          tag      A draw try either fires or redraws, and it redraws only before the fourth try.
 5    ``a_give_up_fires``     tag      The fourth locked draw fires an uncached decision without an install.
 5    ``a_replay_no_merge``   tag      A replay never merges into a miss entry.
-5    ``a_replay_primary``    tag      A replay that is neither squashed nor in error and needs a tracker fires ``DEC_REPLAY_PRIMARY`` of its own miss entry.
-5    ``a_primary_own``       tag      Every ``DEC_REPLAY_PRIMARY`` comes from a replay and names the replay's own miss entry.
+5    ``a_replay_primary``    tag      A replay that is neither squashed nor in error and needs a tracker fires ``DEC_REPLAY_PRIMARY``, or ``DEC_REPLAY_WBB_WAIT`` when it finds no write-back entry, of its own miss entry.
+5    ``a_primary_own``       tag      Every ``DEC_REPLAY_PRIMARY`` and ``DEC_REPLAY_WBB_WAIT`` comes from a replay and names the replay's own miss entry.
 ===  ======================  =======  ===================================================================================================================================================================================================================================
 
 In the slice harness property 4 sees two partitions only with ``PARTS`` set,
@@ -463,9 +545,16 @@ File                Task                                                        
 ``dbl_bound.sby``   ``loaded``                                                              slice, lean, M = 1, ``BOUND`` = 40           abc bmc3         BMC, depth 52               by hand
 ``dbl_formal.sby``  ``reach_primary_busy``                                                  slice, lean, ``REACH`` = 11                  abc bmc3         witness, depth 40           by hand
 ``dbl_quota.sby``   ``counts``                                                              read issue unit                              smtbmc yices     k-induction, depth 3        ``formal``
-``dbl_quota.sby``   ``prove``                                                               read issue unit                              abc pdr          prove                       ``formal-deep``
+``dbl_quota.sby``   ``starve``                                                              read issue unit, invariants assumed          smtbmc yices     k-induction, depth 2        ``formal``
+``dbl_quota.sby``   ``induct``                                                              read issue unit                              smtbmc yices     k-induction, depth 3        ``formal-deep``
+``dbl_quota.sby``   ``prove``                                                               read issue unit                              abc pdr          prove                       by hand
 ``dbl_quota.sby``   ``bmc``                                                                 read issue unit                              abc bmc3         BMC, depth 14               ``formal-deep``
 ``dbl_quota.sby``   ``reach``                                                               read issue unit                              smtbmc yices     cover, depth 12             by hand
+``dbl_wbb.sby``     ``order``                                                               reservation unit and buffer                  smtbmc yices     k-induction, depth 2        ``formal``
+``dbl_wbb.sby``     ``counts``                                                              reservation unit and buffer, lists assumed   smtbmc yices     k-induction, depth 2        ``formal``
+``dbl_wbb.sby``     ``bmc``                                                                 reservation unit and buffer                  abc bmc3         BMC, depth 20               ``formal``
+``dbl_wbb.sby``     ``bound``                                                               reservation unit and buffer, M = 1           abc bmc3         BMC, depth 30               by hand
+``dbl_wbb.sby``     ``reach``                                                               reservation unit and buffer                  smtbmc yices     cover, depth 16             by hand
 ==================  ======================================================================  ===========================================  ===============  ==========================  ===============
 
 ``safety`` and ``deep`` assert properties 1 to 3 and, in the reset
@@ -499,28 +588,34 @@ step 12 on (``skip``).
 5.1 CI set
 ----------
 
-The CI set was last run with ``make -j6 formal`` on this RTL and harness,
-under a one-minute load of about 15 on the shared 8-thread machine. The whole
-target took 3.3 and 3.7 minutes in two runs. The table below gives the lines
-of the slower run. The times are wall-clock times and include the model
-build, which is most of the time of a run on ``abc`` up to depth 28.
+The CI set was last run one run at a time (``make -j1 formal``) on this
+harness with the reservation RTL merged, under a one-minute load of about 9
+to 14 on the shared 8-thread machine. The table below gives the lines of
+that run, and ``bound_tag`` is the line of its rerun after the harness took
+the reservation wait of a replay (section 3.1). The times are wall-clock
+times and include the model build, which is most of the time of a run on
+``abc`` up to depth 28. The runs took 726 s in all.
 
 ===================  ====================================  =====
 Run                  Result                                Time
 ===================  ====================================  =====
 ``bound_tag``        Proved                                12 s
-``draw_formal``      Proved                                40 s
-``draw_full``        Proved                                48 s
-``draw_layout``      Proved                                48 s
-``part_cut_induct``  Proved                                76 s
-``quota_counts``     Proved                                133 s
-``formal_safety``    Bounded, depth 28, no counterexample  185 s
+``draw_formal``      Proved                                27 s
+``draw_layout``      Proved                                34 s
+``draw_full``        Proved                                37 s
+``part_cut_induct``  Proved                                108 s
+``quota_counts``     Proved                                155 s
+``quota_starve``     Proved                                24 s
+``wbb_order``        Proved                                66 s
+``wbb_counts``       Proved                                2 s
+``wbb_bmc``          Bounded, depth 20, no counterexample  4 s
+``formal_safety``    Bounded, depth 28, no counterexample  257 s
 ===================  ====================================  =====
 
 With every run side by side (``make -j8``, as CI runs it) the target takes
 as long as its longest run, ``formal_safety``, which took 92 to 446 s in the
 runs of this release depending on the load. ``part_cut_induct`` took 57 to
-76 s without ``a_conf_miss``. With ``a_conf_miss`` assumed, its induction
+108 s without ``a_conf_miss``. With ``a_conf_miss`` assumed, its induction
 step was still open after 4 minutes on this RTL and was stopped.
 Before the bound checker was limited to the bound runs, the induction step
 of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes.
@@ -766,22 +861,41 @@ only one checked against.
 -----------------
 
 The table below gives the runs of ``dbl_quota.sby`` on ``dbl_mshr_read`` of
-this RTL, made beside other runs on the shared machine.
+this RTL, with the registered read pick, made through ``make`` beside other
+runs on the shared machine, under a load of about 9 to 14.
 
-==========  ========================================================  ===============  ======
-Task        Result                                                    Engine           Time
-==========  ========================================================  ===============  ======
-``counts``  Proved (all but ``a_quota_no_starve``)                    smtbmc yices     108 s
-``bmc``     Bounded, depth 14, no counterexample                      abc bmc3         197 s
-``prove``   Undecided, stopped without a counterexample or a proof    abc pdr          15 min
-==========  ========================================================  ===============  ======
+==========  =========================================================  ============  =======
+Task        Result                                                     Engine        Time
+==========  =========================================================  ============  =======
+``counts``  Proved, all but ``a_quota_no_starve``                      smtbmc yices  137 s
+``starve``  Proved, ``a_quota_no_starve`` with the other five assumed  smtbmc yices  25 s
+``induct``  Proved, all six assertions                                 smtbmc yices  1,665 s
+==========  =========================================================  ============  =======
 
-A k-induction of depth 4 on smtbmc with yices over all five assertions was
-also tried. Its base case passed, and its induction step was still open
-after 20 minutes, when it was stopped. ``a_quota_no_starve`` is therefore
-bounded at depth 14 and not proved.
-``quota_prove`` and ``quota_bmc`` belong to ``formal-deep``, because neither
-fits the time of the CI set, and ``quota_counts`` is in the CI set.
+The induction closed once ``a_quota_rows`` was added. Without it the
+induction step starts from a state in which the row that a picked entry
+keeps hides every eligible read from the pick, and the unit then binds a
+tracker for a partition whose flag is clear. ``a_quota_no_starve`` needs
+only depth 2. A refusal in two cycles in a row requires the partition to be
+below its minimum in the first, and the flags registered in that cycle admit
+it in the second, given the reserve and the flags of that cycle. ``starve``
+takes the other five assertions as assumptions
+(``chformal -assert2assume``), which is sound because ``counts`` proves
+that they hold in every reachable state. ``induct`` proves all six in one
+run without assumptions and is kept in ``formal-deep`` as the check that
+does not rest on that argument. On the RTL before the registered pick it
+took 290 s.
+
+Two changes were made on copies to show that the proof is not vacuous. With
+the check allowing no refusal at all (``REFUSALS`` = 1), ``bmc`` fails at
+step 5, so a partition below its minimum is refused while another partition
+holds more than its own. With the flags after a bind of another partition
+taken from the binding partition's own version, the fault of section 7, the
+induction step of ``starve`` fails, while ``bmc`` finds no counterexample to
+depth 14 on this RTL.
+
+The ``pdr`` task gave no result in 15 minutes on the RTL before the
+registered pick and was not run again. It is kept by hand.
 
 5.6 Status
 ----------
@@ -795,9 +909,58 @@ No.  Status
 2    Bounded as property 1. No counterexample. Not proved.
 3    Bounded as property 1. No counterexample. Hits are reachable from step 24 and replayed hits by step 30.
 4    Proved on ``dbl_repl_draw`` at the three sizes for both candidates. Proved on the slice's cut model for every install kind and lookups of every partition (``part_cut_induct``, CI set), under the register script with both partitions owning regions. Bounded on the uncut slice to depth 20, and on the cut model for any split to depth 14 and for free bitmap writes to depth 18.
-V3   Counts, age order, flags and reserve proved on ``dbl_mshr_read`` (``quota_counts``, CI set). The wait property ``a_quota_no_starve`` is bounded to depth 14 (``quota_bmc``) with no counterexample and not proved.
+V3   Proved on ``dbl_mshr_read`` at the formal size: counts, age order, rows, flags and reserve (``quota_counts``, CI set), the wait property ``a_quota_no_starve`` on those invariants (``quota_starve``, CI set), and all six in one induction (``quota_induct``, ``formal-deep``).
 5    Redraw and replay terms proved on the tag stage. Bounded on the slice at M = 1 for the first request only (``BOUND`` = 24, depth 33). Under load the first request already exceeds 32 cycles (``loaded``, step 41), and no run reached the depth of a request's derived bound. Not proved, and not bounded for a loaded slice.
+8.5  Proved on ``dbl_mshr_resv`` with ``dbl_mshr_wbb`` at the formal size: reservations never exceed free entries, no entry is lost, an allocation is never refused, and a freed entry goes to the oldest waiting walker operation and otherwise to the miss entry decided first (``wbb_order``, ``wbb_counts``). The wait bound fails at memory latency 1 (section 5.7).
 ===  ============================================================================================================================================================================================================================================================================================================================================================================================================================================================
+
+5.7 Write-back reservation
+--------------------------
+
+The table below gives the runs of ``dbl_wbb.sby`` on ``dbl_mshr_resv`` and
+``dbl_mshr_wbb`` of the reservation RTL, made beside other runs on the shared
+machine. The first three were run twice through ``make``.
+
+==========  =========================================================================================  ============  ===========
+Task        Result                                                                                     Engine        Time
+==========  =========================================================================================  ============  ===========
+``order``   Proved, ``a_lists`` and ``a_handoff_order``                                                smtbmc yices  66 to 136 s
+``counts``  Proved, all other assertions but the memory model and the bound, with ``a_lists`` assumed  smtbmc yices  2 to 4 s
+``bmc``     Bounded, depth 20, no counterexample in ``a_w_after_aw`` and ``a_b_pend``                  abc bmc3      4 s
+``reach``   Every cover reached, at steps 3, 4 and 6                                                   smtbmc yices  2 s
+``bound``   Fails at step 29 in ``a_wait_bound``                                                       abc bmc3      52 s
+==========  =========================================================================================  ============  ===========
+
+``order`` needs ``a_lists``, which ties the two list FIFOs of the unit to the
+harness record of the waiting operations. The hand-off order then follows in
+the same cycle. ``counts`` needs three invariants of the harness against the
+unit, ``a_seen_room``, ``a_claim_room`` and ``a_avail_waiting``, and the wait
+list count that ``a_lists`` gives. ``a_w_after_aw`` and ``a_b_pend`` only
+check the memory model and are bounded. The response assumption
+``a_env_b`` names the buffer's own busy and issued flags besides the model,
+so that the induction needs no invariant of the model.
+
+Two changes were made on copies of the reservation unit to show that the
+proofs are not vacuous, and a bounded run with the assertion in question
+fails on each. With the miss list served ahead of the walker list,
+``a_handoff_order`` fails at step 4. With a hand-off that ignores the claim,
+``a_claim_room`` fails at step 6.
+
+The failure of ``bound`` is a miss entry decided as a wait in the cycle after
+the last waiter was handed its entry. In that cycle the count shown to the
+decision is computed before the new waiter is counted, so it shows the spare
+entry, and the next decision claims it. That claim runs its draws for 8
+cycles, both entries then write the same address, so the second write waits
+for the first, and a walker operation decided later is served first. The
+waiter gets its entry 26 cycles after its decision, against a bound of 24
+with ``ROUND_TRIP`` = 8 and N = 1. A copy of the harness with its own
+address for each entry had no counterexample through step 28, and step 29,
+at which the run above fails, did not finish in 6 minutes. The bound of the
+interface specification counts no operation decided later, so the failure
+shows that the bound does not cover a walker operation decided after the
+request, or a decision that takes the spare entry in the cycle the request
+waits. No run checked a waiter with more than one operation ahead, because
+its bound lies beyond depth 30.
 
 6. Simulation Versions
 ======================
@@ -871,7 +1034,7 @@ fired once the flag showed the empty bitmap. The engine now starts only once
 the decision has its own draw (``a_conf_known``), and the decision does not
 fire while the engine runs (``a_conf_quiet``).
 
-On the read issue unit before its last change, ``quota_prove`` failed at
+On the read issue unit before the bind-aware flags, ``quota_prove`` failed at
 step 5 and ``quota_bmc`` at step 10 in ``a_quota_no_starve``. A partition
 with a minimum and maximum of 1 whose tracker had just been freed was
 refused while reads of other partitions bound in every cycle, because after
@@ -879,6 +1042,19 @@ a bind the unit used the flags computed for a bind of the partition itself.
 The unit now registers flags for the binding partition and for the others
 after a bind from below or above the binding partition's minimum, and
 ``quota_bmc`` finds no counterexample to depth 14 (section 5.5).
+
+The wait bound of the write-back reservation fails on the reservation RTL
+(section 5.7). A miss entry that waits can lose the spare entry to a decision
+made a cycle after its own, because the count shown to the decision does not
+yet hold the new waiter, and a walker operation decided later is served ahead
+of it. The bound of the interface specification, section 8.5, counts neither.
+Either the count must be forced to 0 in the cycle a wait reaches the unit,
+or the bound must count these operations. The harness also shows a claim to
+the unit from the cycle in which the decision checks the count. A hand-off
+that sees the claim a cycle later can take the entry the decision counted
+on. An induction step of ``counts`` failed that way while the harness showed
+the claim a cycle late, and no trace from reset was made of it. The timing
+of the claim signal in the decision stage was not checked against this.
 
 The induction invariant ``a_inv_tracker`` of the store harness is false on
 this RTL (section 5.2). The fault lies in the invariant, not in the RTL. No
@@ -904,7 +1080,12 @@ The following was not run or not proved:
   of a loaded request's bound (section 5.4). No slice pass covers a request on
   the R3 or R7 path. No run was made with M above 1. The tracker side of R3
   has no harness. The interface specification states no response bound.
-* ``a_quota_no_starve`` is bounded to depth 14 only (section 5.5).
+* The wait bound of the write-back reservation fails at memory latency 1
+  and was checked only to depth 30, which covers a waiter with at most one
+  operation ahead (section 5.7). Its harness does not include the decision
+  stage, admission or the replay path, whose timing it assumes.
+* The write-back harness was run on the reservation RTL of its own branch,
+  before that RTL reached the main line.
 * The store invariants of section 5.2 were carried over to the miss entries
   and to the paired maintenance cycle, in which ``pair_r`` of the install
   engine holds the tag writes of a second command and the tag stage retires
