@@ -116,7 +116,9 @@ module dbl_mshr_step
   // and uncached fields are not kept.
   /* verilator lint_off UNUSEDSIGNAL */
   logic dec_unused;
-  assign dec_unused = ^{i_dec_valid, i_dec.kind, i_dec.ent, i_dec.dom, i_dec.uncached};
+  assign dec_unused = ^{
+    i_dec_valid, i_dec.kind, i_dec.ent, i_dec.dom, i_dec.uncached, i_dec.wbb_take, i_dec.wbb_drop
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------

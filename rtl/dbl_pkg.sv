@@ -211,6 +211,7 @@ package dbl_pkg;
     ent_t       ent;
     logic [1:0] gen;
     logic       err;
+    logic       wbb_held;
   } req_t;
 
   // ---------------------------------------------------------------------------
@@ -218,11 +219,13 @@ package dbl_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [2:0] {
-    DEC_ALLOC          = 3'd0,
-    DEC_MERGE          = 3'd1,
-    DEC_REPLAY_DONE    = 3'd2,
-    DEC_REPLAY_PRIMARY = 3'd3,
-    DEC_REPLAY_SQUASH  = 3'd4
+    DEC_ALLOC           = 3'd0,
+    DEC_MERGE           = 3'd1,
+    DEC_REPLAY_DONE     = 3'd2,
+    DEC_REPLAY_PRIMARY  = 3'd3,
+    DEC_REPLAY_SQUASH   = 3'd4,
+    DEC_WBB_WAIT        = 3'd5,
+    DEC_REPLAY_WBB_WAIT = 3'd6
   } dec_kind_e;
 
   typedef struct packed {
@@ -240,6 +243,8 @@ package dbl_pkg;
     logic       uncached;
     fptr_t      fptr;
     seq_t       seq;
+    logic       wbb_take;
+    logic       wbb_drop;
   } dec_t;
 
   // ---------------------------------------------------------------------------
@@ -280,7 +285,8 @@ package dbl_pkg;
     P_CMD      = 4'd8,
     P_REL      = 4'd9,
     P_RELWAIT  = 4'd10,
-    P_REPLAY   = 4'd11
+    P_REPLAY   = 4'd11,
+    P_RESV     = 4'd12
   } ent_phase_e;
 
   // ---------------------------------------------------------------------------

@@ -73,6 +73,10 @@ module dbl_tag
   input  logic                   i_alloc_ok,
   input  ent_t                   i_alloc_trk,
 
+  // Write-back reservations
+  input  logic [WBB_W:0]         i_wbb_avail,
+  output logic                   o_wbb_claim,
+
   // Decision outputs
   output logic                   o_dec_valid,
   output dec_t                   o_dec,
@@ -258,6 +262,7 @@ module dbl_tag
   logic                          redraw;
   logic                          fire;
   logic                          new_trk;
+  logic                          wbb_wait;
   logic                          bump_seq;
   fptr_t                         dec_fptr;
 
@@ -408,8 +413,8 @@ module dbl_tag
   // serial order would.
   // The start waits for the decision's own draw, because until then the empty
   // flag may be the one of the partition the port served before.
-  assign conf_start = d_valid_r && !d_stale_r && sel_miss_fill && !d_empty_r && d_conflict_r &&
-      d_known_r && !conf_busy && !conf_done;
+  assign conf_start = d_valid_r && !d_stale_r && sel_miss_fill && !wbb_wait && !d_empty_r &&
+      d_conflict_r && d_known_r && !conf_busy && !conf_done;
   assign conf_clear = fire && conf_done;
   assign conf_drained = (pend_valid_r == '0) && !o_rcmd_valid && i_repl_quiet;
 
@@ -732,6 +737,8 @@ module dbl_tag
       .i_pend_full      (pend_full),
       .i_alloc_ok       (i_alloc_ok),
       .i_alloc_trk      (i_alloc_trk),
+      .i_wbb_avail      (i_wbb_avail),
+      .o_wbb_claim      (o_wbb_claim),
       .o_fire           (fire),
       .o_install        (install),
       .o_install_on_fire(install_on_fire),
@@ -741,6 +748,7 @@ module dbl_tag
       .o_miss_fill      (sel_miss_fill),
       .o_redraw         (redraw),
       .o_new_trk        (new_trk),
+      .o_wbb_wait       (wbb_wait),
       .o_bump_seq       (bump_seq),
       .o_fptr           (dec_fptr),
       .o_dec_valid      (o_dec_valid),

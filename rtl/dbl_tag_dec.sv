@@ -54,6 +54,10 @@ module dbl_tag_dec
   input  logic                   i_alloc_ok,
   input  ent_t                   i_alloc_trk,
 
+  // Write-back entries free for reservation
+  input  logic [WBB_W:0]         i_wbb_avail,
+  output logic                   o_wbb_claim,
+
   // Outcome to the stages behind
   output logic                   o_fire,
   output logic                   o_install,
@@ -64,6 +68,7 @@ module dbl_tag_dec
   output logic                   o_miss_fill,
   output logic                   o_redraw,
   output logic                   o_new_trk,
+  output logic                   o_wbb_wait,
   output logic                   o_bump_seq,
   output fptr_t                  o_fptr,
 
@@ -121,6 +126,13 @@ module dbl_tag_dec
   logic                          give_up;
   logic                          redraw;
   logic                          uncached;
+  logic                          resv_held;
+  logic                          resv_room;
+  logic                          resv_want;
+  logic                          resv_need;
+  logic                          resv_claim;
+  logic                          wbb_wait;
+  logic                          inv_go;
   logic                          fire;
   logic                          new_trk;
   logic                          bump_seq;
@@ -168,15 +180,27 @@ module dbl_tag_dec
   assign sel_miss_inv = !sel_early && !i_hit && op_ci;
   assign sel_miss_fill = !sel_early && !i_hit && !op_ci;
 
+  // Write-back reservation
+  // The count lags by the decision presented now, so its own take is taken
+  // off here. A started engine or draw no longer waits and claims an entry
+  // instead, which keeps the hand-off to a waiter from taking it meanwhile.
+  assign resv_held  = is_replay && i_req.wbb_held;
+  assign resv_room  = (dec_valid_r && dec_r.wbb_take) ? (i_wbb_avail > (WBB_W + 1)'(1)) :
+      (i_wbb_avail != '0);
+  assign resv_want  = sel_hit_inv || (sel_miss_fill && (!op_read || !i_empty));
+  assign resv_claim = i_conf_busy || i_conf_done || (i_tries != '0);
+  assign wbb_wait   = resv_want && !resv_held && !resv_room && !resv_claim;
+  assign inv_go     = sel_hit_inv && !wbb_wait;
+
   // Draw for a miss that can install, after a relocation into the way left
   // A running engine holds the decision whatever its outcome, even when a
   // re-read turned the miss into a hit or its partition lost every region
   // meanwhile, so no later decision takes the engine's result. A choice whose
   // region has gone holds it as well.
   assign conf_wait = i_conf_busy || (sel_miss_fill &&
-      (i_conf_lost || (!i_conf_done && i_conflict && !i_empty)));
+      (i_conf_lost || (!i_conf_done && i_conflict && !i_empty && !wbb_wait)));
   assign choice = sel_miss_fill && i_conf_choice;
-  assign fill_draw = sel_miss_fill && !i_empty &&
+  assign fill_draw = sel_miss_fill && !i_empty && !wbb_wait &&
       (i_conf_reloc || (!i_conf_busy && !i_conf_done && !i_conflict));
   assign draw_known = !sel_miss_fill || i_known;
   assign draw_locked = i_cand_locked;
@@ -184,8 +208,8 @@ module dbl_tag_dec
 
   // Outputs each case needs
   assign need_dcmd = sel_error || sel_bad || sel_hit_read || sel_hit_write;
-  assign need_rcmd = sel_hit_write || sel_hit_inv || fill_draw || choice;
-  assign need_pend = sel_hit_inv || fill_draw || choice;
+  assign need_rcmd = sel_hit_write || inv_go || fill_draw || choice;
+  assign need_pend = inv_go || fill_draw || choice;
   assign need_alloc = !is_replay && (sel_hit_inv || sel_miss_inv || sel_miss_fill);
 
   // Outcomes that do not read the tags may fire on stale compare results
@@ -205,11 +229,14 @@ module dbl_tag_dec
   assign give_up = draw_try && draw_locked && last_try;
   assign redraw = draw_try && draw_locked && !last_try;
   assign fire = outputs_free && draw_known && !conf_wait && (!fill_draw || install || give_up);
-  assign uncached = sel_miss_fill && !install;
+  assign uncached = sel_miss_fill && !install && !wbb_wait;
   assign o_draw_take = draw_try || i_conf_take;
 
   assign new_trk = sel_hit_inv || sel_miss_inv || sel_miss_fill;
-  assign bump_seq = sel_hit_inv || install;
+  assign bump_seq = inv_go || install;
+
+  // Users of an entry
+  assign resv_need = inv_go || install || (uncached && !op_read);
   assign owner_trk = is_replay ? i_req.ent : i_alloc_trk;
   assign dec_fptr = install ? (choice ? i_conf_fptr : i_cand_fptr) : i_hit_fptr;
 
@@ -238,6 +265,8 @@ module dbl_tag_dec
     dec_nxt.uncached = uncached;
     dec_nxt.fptr     = dec_fptr;
     dec_nxt.seq      = bump_seq ? seq_nxt : seq_r;
+    dec_nxt.wbb_take = resv_need && !resv_held;
+    dec_nxt.wbb_drop = resv_held && !resv_need && !sel_squash;
     if (sel_squash) begin
       dec_nxt.kind = DEC_REPLAY_SQUASH;
     end else if (sel_merge) begin
@@ -246,14 +275,17 @@ module dbl_tag_dec
     end else if (new_trk) begin
       dec_nxt.kind = is_replay ? DEC_REPLAY_PRIMARY : DEC_ALLOC;
       dec_nxt.ent  = owner_trk;
+      if (wbb_wait) begin
+        dec_nxt.kind = is_replay ? DEC_REPLAY_WBB_WAIT : DEC_WBB_WAIT;
+      end
     end
   end
 
   always_comb begin
-    rcmd_load      = fire && (sel_hit_write || sel_hit_inv || install);
+    rcmd_load      = fire && (sel_hit_write || inv_go || install);
 
     rcmd_nxt       = '0;
-    rcmd_nxt.kind  = install ? RC_INSTALL : (sel_hit_inv ? RC_INVALIDATE : RC_SET_DIRTY);
+    rcmd_nxt.kind  = install ? RC_INSTALL : (inv_go ? RC_INVALIDATE : RC_SET_DIRTY);
     rcmd_nxt.seq   = bump_seq ? seq_nxt : seq_r;
     rcmd_nxt.ent   = owner_trk;
     rcmd_nxt.fptr  = dec_fptr;
@@ -353,10 +385,12 @@ module dbl_tag_dec
   assign o_install_on_fire = install_on_fire;
   assign o_take_on_fire    = take_on_fire;
   assign o_choice          = choice;
-  assign o_hit_inv         = sel_hit_inv;
+  assign o_hit_inv         = inv_go;
   assign o_miss_fill       = sel_miss_fill;
   assign o_redraw          = redraw;
   assign o_new_trk         = new_trk;
+  assign o_wbb_wait        = wbb_wait;
+  assign o_wbb_claim       = resv_claim;
   assign o_bump_seq        = bump_seq;
   assign o_fptr            = dec_fptr;
 
@@ -392,6 +426,21 @@ module dbl_tag_dec
   a_conf_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_conf_busy || i_conf_lost |->
       !fire && !draw_try);
+
+  a_wbb_take_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fire && dec_nxt.wbb_take && !resv_claim |-> resv_room);
+
+  a_wbb_wait_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire && wbb_wait |->
+      !o_draw_take && !rcmd_load && !dcmd_load && !credit_valid_nxt && !bump_seq && !install);
+
+  a_wbb_take_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(dec_nxt.wbb_take && dec_nxt.wbb_drop));
+
+  a_wbb_held_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire && resv_held |-> !sel_squash);
 
   a_alloc_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_stale && need_alloc |->

@@ -202,6 +202,11 @@ module dbl_top
   logic                             rel_done;
   logic                             wbb_alloc_valid;
   logic                             wbb_alloc_ready;
+  logic [WBB_W:0]                   wbb_avail;
+  // The miss unit does not count reservations yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             wbb_claim;
+  /* verilator lint_on UNUSEDSIGNAL */
   wbb_t                             wbb_alloc_idx;
   addr_t                            wbb_alloc_addr;
   logic                             wbb_alloc_owned;
@@ -383,6 +388,8 @@ module dbl_top
   // Tag store and decision
   // ---------------------------------------------------------------------------
 
+  assign wbb_avail = (WBB_W + 1)'(WBB_ENTRIES);
+
   dbl_tag u_tag (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -434,6 +441,8 @@ module dbl_top
     .i_move_done     (move_done),
     .i_alloc_ok      (alloc_ok),
     .i_alloc_trk     (alloc_ent),
+    .i_wbb_avail     (wbb_avail),
+    .o_wbb_claim     (wbb_claim),
     .o_dec_valid     (dec_valid),
     .o_dec           (dec),
     .o_rcmd_valid    (rcmd_valid),
