@@ -49,6 +49,7 @@ module dbl_ingress
     input  ent_t        i_replay_trk,
     input  logic  [1:0] i_replay_gen,
     input  logic        i_replay_err,
+    input  logic        i_replay_wbb,
 
     // Admitted request to the index stages
     output logic o_adm_valid,
@@ -166,6 +167,7 @@ module dbl_ingress
   ent_t      [PARTITIONS-1:0]      replay_trk;
   logic      [PARTITIONS-1:0][1:0] replay_gen;
   part_vec_t                       replay_err;
+  part_vec_t                       replay_wbb;
   logic                            replay_empty;
 
   dbl_ingress_replay u_replay (
@@ -177,12 +179,14 @@ module dbl_ingress
       .i_replay_trk  (i_replay_trk),
       .i_replay_gen  (i_replay_gen),
       .i_replay_err  (i_replay_err),
+      .i_replay_wbb  (i_replay_wbb),
       .i_replay_part (replay_part),
       .o_ready_part  (replay_ready_part),
       .o_slot        (replay_slot),
       .o_trk         (replay_trk),
       .o_gen         (replay_gen),
       .o_err         (replay_err),
+      .o_wbb         (replay_wbb),
       .i_take_valid  (grant_replay),
       .i_take_onehot (grant_onehot),
       .o_empty       (replay_empty)
@@ -330,6 +334,7 @@ module dbl_ingress
       .i_replay_trk       (replay_trk),
       .i_replay_gen       (replay_gen),
       .i_replay_err       (replay_err),
+      .i_replay_wbb       (replay_wbb),
       .o_read_onehot      (read_onehot),
       .i_read_req         (read_req),
       .o_adm_valid        (o_adm_valid),

@@ -21,6 +21,7 @@ module dbl_ingress_out
     input  ent_t  [PARTITIONS-1:0]      i_replay_trk,
     input  logic  [PARTITIONS-1:0][1:0] i_replay_gen,
     input  logic  [PARTITIONS-1:0]      i_replay_err,
+    input  logic  [PARTITIONS-1:0]      i_replay_wbb,
 
     // Slot table read
     output logic [POOL_SLOTS-1:0] o_read_onehot,
@@ -58,6 +59,7 @@ module dbl_ingress_out
   ent_t       replay_trk;
   logic [1:0] replay_gen;
   logic       replay_err;
+  logic       replay_wbb;
 
   assign take          = i_grant_valid;
   assign leave         = out_valid_r && i_adm_ready;
@@ -67,20 +69,23 @@ module dbl_ingress_out
     replay_trk = '0;
     replay_gen = '0;
     replay_err = 1'b0;
+    replay_wbb = 1'b0;
     for (int p = 0; p < PARTITIONS; p++) begin
       replay_trk |= i_replay_trk[p] & {ENT_W{i_grant_onehot[p]}};
       replay_gen |= i_replay_gen[p] & {2{i_grant_onehot[p]}};
       replay_err |= i_replay_err[p] && i_grant_onehot[p];
+      replay_wbb |= i_replay_wbb[p] && i_grant_onehot[p];
     end
   end
 
   always_comb begin
-    record        = i_read_req;
-    record.slot   = i_grant_slot;
-    record.replay = i_grant_replay;
-    record.ent    = i_grant_replay ? replay_trk : '0;
-    record.gen    = i_grant_replay ? replay_gen : '0;
-    record.err    = i_grant_replay && replay_err;
+    record          = i_read_req;
+    record.slot     = i_grant_slot;
+    record.replay   = i_grant_replay;
+    record.ent      = i_grant_replay ? replay_trk : '0;
+    record.gen      = i_grant_replay ? replay_gen : '0;
+    record.err      = i_grant_replay && replay_err;
+    record.wbb_held = i_grant_replay && replay_wbb;
   end
 
   // ---------------------------------------------------------------------------

@@ -16,6 +16,7 @@ module dbl_ingress_replay
     input  ent_t        i_replay_trk,
     input  logic  [1:0] i_replay_gen,
     input  logic        i_replay_err,
+    input  logic        i_replay_wbb,
     input  part_t       i_replay_part,
 
     // Replays that may be admitted, per partition
@@ -24,6 +25,7 @@ module dbl_ingress_replay
     output ent_t  [PARTITIONS-1:0]      o_trk,
     output logic  [PARTITIONS-1:0][1:0] o_gen,
     output logic  [PARTITIONS-1:0]      o_err,
+    output logic  [PARTITIONS-1:0]      o_wbb,
 
     // Replay admitted
     input logic                  i_take_valid,
@@ -49,6 +51,7 @@ module dbl_ingress_replay
   ent_t                       in_trk_r;
   logic      [           1:0] in_gen_r;
   logic                       in_err_r;
+  logic                       in_wbb_r;
   part_t                      in_part_r;
 
   // Partition buffers
@@ -57,6 +60,7 @@ module dbl_ingress_replay
   ent_t      [PARTITIONS-1:0] buf_trk_r;
   logic      [PARTITIONS-1:0][1:0] buf_gen_r;
   part_vec_t                  buf_err_r;
+  part_vec_t                  buf_wbb_r;
   part_vec_t                  buf_dep_r  [PARTITIONS];
   part_vec_t                  ready_r;
 
@@ -120,6 +124,7 @@ module dbl_ingress_replay
       in_trk_r  <= i_replay_trk;
       in_gen_r  <= i_replay_gen;
       in_err_r  <= i_replay_err;
+      in_wbb_r  <= i_replay_wbb;
       in_part_r <= i_replay_part;
     end
     for (int p = 0; p < PARTITIONS; p++) begin
@@ -128,6 +133,7 @@ module dbl_ingress_replay
         buf_trk_r[p]  <= in_trk_r;
         buf_gen_r[p]  <= in_gen_r;
         buf_err_r[p]  <= in_err_r;
+        buf_wbb_r[p]  <= in_wbb_r;
       end
     end
   end
@@ -141,6 +147,7 @@ module dbl_ingress_replay
   assign o_trk   = buf_trk_r;
   assign o_gen   = buf_gen_r;
   assign o_err   = buf_err_r;
+  assign o_wbb   = buf_wbb_r;
   assign o_empty = !in_valid_r && (buf_valid_r == '0);
 
   // ---------------------------------------------------------------------------
@@ -151,7 +158,7 @@ module dbl_ingress_replay
   a_replay_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_replay_valid && !o_replay_ready |=> i_replay_valid && $stable(
-      {i_replay_slot, i_replay_trk, i_replay_gen, i_replay_err}
+      {i_replay_slot, i_replay_trk, i_replay_gen, i_replay_err, i_replay_wbb}
   ));
 
   a_take_ready :

@@ -324,6 +324,7 @@ module dbl_top
     .i_replay_trk     (replay_ent),
     .i_replay_gen     (replay_gen),
     .i_replay_err     (replay_err),
+    .i_replay_wbb     (1'b0),
     .o_adm_valid      (adm_valid),
     .i_adm_ready      (adm_ready),
     .o_adm_req        (adm_req),
