@@ -62,7 +62,6 @@ module dbl_mshr
 
   // Write-back buffer allocation for victims
   input  logic                             i_wbb_alloc_valid,
-  output logic                             o_wbb_alloc_ready,
   output wbb_t                             o_wbb_alloc_idx,
   input  addr_t                            i_wbb_alloc_addr,
   input  logic                             i_wbb_alloc_owned,
@@ -153,7 +152,6 @@ module dbl_mshr
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_alloc_valid (i_wbb_alloc_valid),
-      .o_alloc_ready (o_wbb_alloc_ready),
       .o_alloc_idx   (o_wbb_alloc_idx),
       .i_alloc_addr  (i_wbb_alloc_addr),
       .i_alloc_owned (i_wbb_alloc_owned),

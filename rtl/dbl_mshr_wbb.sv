@@ -11,7 +11,6 @@ module dbl_mshr_wbb
 
   // Allocation from the install engine
   input  logic                             i_alloc_valid,
-  output logic                             o_alloc_ready,
   output wbb_t                             o_alloc_idx,
   input  addr_t                            i_alloc_addr,
   input  logic                             i_alloc_owned,
@@ -124,8 +123,9 @@ module dbl_mshr_wbb
   logic  [WBB_ENTRIES-1:0] b_vec;
   logic                    b_err;
 
-  // Install engine allocations go first, so a victim never waits behind an
-  // uncached write.
+  // Every allocation was reserved at its decision, so a free entry is always
+  // found. Install engine allocations go first and an uncached write takes
+  // the next cycle.
   always_comb begin
     alloc_any   = |(~busy_r);
     alloc_idx   = first_wbb(~busy_r);
@@ -152,7 +152,6 @@ module dbl_mshr_wbb
     end
   end
 
-  assign o_alloc_ready = alloc_any;
   assign o_alloc_idx   = alloc_idx;
   assign o_req_idx     = alloc_idx;
 
@@ -449,6 +448,15 @@ module dbl_mshr_wbb
   a_wbuf_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pend_r |-> !wbuf_full)
   else $error("dbl_mshr_wbb: write beat buffer overflow");
+
+  a_alloc_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> alloc_any)
+  else $error("dbl_mshr_wbb: reserved allocation refused");
+
+  a_req_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && !i_alloc_valid |-> o_req_grant)
+  else $error("dbl_mshr_wbb: reserved uncached write refused");
 
   a_order_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(order_count) <= WBB_ENTRIES)

@@ -74,9 +74,11 @@ module dbl_repl
   output logic                             o_resolved_valid,
   output seq_t                             o_resolved_seq,
 
+  // Reservation given back by a clean or invalid victim
+  output logic                             o_wbb_giveback,
+
   // Write-back buffer allocation
   output logic                             o_wbb_alloc_valid,
-  input  logic                             i_wbb_alloc_ready,
   input  wbb_t                             i_wbb_alloc_idx,
   output addr_t                            o_wbb_alloc_addr,
   output logic                             o_wbb_alloc_owned,
@@ -383,6 +385,7 @@ module dbl_repl
 
   logic                    exec_busy;
   logic                    exec_resolve;
+  logic                    exec_resolve_clean;
   logic                    exec_resolved;
   seq_t                    exec_seq;
   logic                    read_resolved_load;
@@ -402,6 +405,7 @@ module dbl_repl
       .o_done           (exec_done),
       .o_busy           (exec_busy),
       .o_resolve        (exec_resolve),
+      .o_resolve_clean  (exec_resolve_clean),
       .o_resolved       (exec_resolved),
       .o_seq            (exec_seq),
       .o_meta_write     (meta_write),
@@ -412,7 +416,6 @@ module dbl_repl
       .i_maint_rdata    (i_maint_rdata),
       .o_maint_retire   (o_maint_retire),
       .o_wbb_alloc_valid(o_wbb_alloc_valid),
-      .i_wbb_alloc_ready(i_wbb_alloc_ready),
       .i_wbb_alloc_idx  (i_wbb_alloc_idx),
       .o_wbb_alloc_addr (o_wbb_alloc_addr),
       .o_wbb_alloc_owned(o_wbb_alloc_owned),
@@ -445,6 +448,7 @@ module dbl_repl
   logic read_resolve;
   logic resolved_valid_r;
   seq_t resolved_seq_r;
+  logic giveback_r;
 
   assign read_needs   = (read_cmd_r.kind == RC_INSTALL) || (read_cmd_r.kind == RC_INVALIDATE);
   assign read_clean   = !(read_meta_fwd.valid && read_meta_fwd.dirty);
@@ -466,9 +470,11 @@ module dbl_repl
     if (!i_rst_n) begin
       read_resolved_r  <= 1'b0;
       resolved_valid_r <= 1'b0;
+      giveback_r       <= 1'b0;
     end else begin
       read_resolved_r  <= read_resolved_nxt;
       resolved_valid_r <= exec_resolve || read_resolve;
+      giveback_r       <= read_resolve || (exec_resolve && exec_resolve_clean);
     end
   end
 
@@ -478,6 +484,10 @@ module dbl_repl
 
   assign o_resolved_valid = resolved_valid_r;
   assign o_resolved_seq   = resolved_seq_r;
+
+  // Every install and Clean-Invalidate hit holds a reservation, and a victim
+  // or line that needs no write-back returns it as it is resolved.
+  assign o_wbb_giveback   = giveback_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -550,6 +560,10 @@ module dbl_repl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_resolved_valid |-> (o_resolved_seq == resolved_last_r + 1'b1))
   else $error("dbl_repl: victim resolved out of command order");
+
+  a_giveback_resolved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wbb_giveback |-> o_resolved_valid)
+  else $error("dbl_repl: reservation given back without a resolution");
 
   a_resolved_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,6 +24,7 @@ module dbl_repl_exec
   output logic                             o_done,
   output logic                             o_busy,
   output logic                             o_resolve,
+  output logic                             o_resolve_clean,
   output logic                             o_resolved,
   output seq_t                             o_seq,
 
@@ -40,7 +41,6 @@ module dbl_repl_exec
 
   // Write-back buffer allocation
   output logic                             o_wbb_alloc_valid,
-  input  logic                             i_wbb_alloc_ready,
   input  wbb_t                             i_wbb_alloc_idx,
   output addr_t                            o_wbb_alloc_addr,
   output logic                             o_wbb_alloc_owned,
@@ -404,11 +404,12 @@ module dbl_repl_exec
   end
 
   // Data commands in the order VICTIM, WRITE, MARK, one per cycle
+  // The decision reserved the entry, so the buffer always takes the request.
   assign o_wbb_alloc_valid = exec_valid_r && exec_jobs_r.alloc && exec_addr_ok_r && !dq_full;
   assign o_wbb_alloc_addr  = exec_addr_r;
   assign o_wbb_alloc_owned = (exec_cmd_r.kind == RC_INVALIDATE);
   assign o_wbb_alloc_trk   = exec_cmd_r.ent;
-  assign wbb_fire          = o_wbb_alloc_valid && i_wbb_alloc_ready;
+  assign wbb_fire          = o_wbb_alloc_valid;
 
   always_comb begin
     dcmd_push           = 1'b0;
@@ -534,12 +535,13 @@ module dbl_repl_exec
     end
   end
 
-  assign o_valid    = exec_valid_r;
-  assign o_done     = exec_done;
-  assign o_busy     = exec_valid_r || maint_busy;
-  assign o_resolve  = exec_resolve;
-  assign o_resolved = exec_resolved_r;
-  assign o_seq      = exec_cmd_r.seq;
+  assign o_valid         = exec_valid_r;
+  assign o_done          = exec_done;
+  assign o_busy          = exec_valid_r || maint_busy;
+  assign o_resolve       = exec_resolve;
+  assign o_resolve_clean = !exec_jobs_r.alloc;
+  assign o_resolved      = exec_resolved_r;
+  assign o_seq           = exec_cmd_r.seq;
 
   assign o_meta_write      = meta_write;
   assign o_meta_write_fptr = meta_write_fptr;
@@ -686,13 +688,10 @@ module dbl_repl_exec
   ))
   else $error("dbl_repl_exec: data command dropped or changed while stalled");
 
-  a_wbb_hold :
+  a_wbb_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wbb_alloc_valid && !i_wbb_alloc_ready |=> o_wbb_alloc_valid
-    && $stable(
-      {o_wbb_alloc_addr, o_wbb_alloc_owned, o_wbb_alloc_trk}
-  ))
-  else $error("dbl_repl_exec: WBB request dropped or changed while stalled");
+    o_wbb_alloc_valid |=> !o_wbb_alloc_valid)
+  else $error("dbl_repl_exec: second WBB allocation for one victim");
 
   a_maint_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_busy && !i_maint_ready |=> $stable(

@@ -201,7 +201,10 @@ module dbl_top
   fptr_t                            rel_fptr;
   logic                             rel_done;
   logic                             wbb_alloc_valid;
-  logic                             wbb_alloc_ready;
+  // The miss unit does not count give-backs yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             wbb_giveback;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WBB_W:0]                   wbb_avail;
   // The miss unit does not count reservations yet
   /* verilator lint_off UNUSEDSIGNAL */
@@ -526,8 +529,8 @@ module dbl_top
     .o_maint_retire    (maint_retire),
     .o_resolved_valid  (resolved_valid),
     .o_resolved_seq    (resolved_seq),
+    .o_wbb_giveback    (wbb_giveback),
     .o_wbb_alloc_valid (wbb_alloc_valid),
-    .i_wbb_alloc_ready (wbb_alloc_ready),
     .i_wbb_alloc_idx   (wbb_alloc_idx),
     .o_wbb_alloc_addr  (wbb_alloc_addr),
     .o_wbb_alloc_owned (wbb_alloc_owned),
@@ -578,7 +581,6 @@ module dbl_top
     .o_rel_fptr        (rel_fptr),
     .i_rel_done        (rel_done),
     .i_wbb_alloc_valid (wbb_alloc_valid),
-    .o_wbb_alloc_ready (wbb_alloc_ready),
     .o_wbb_alloc_idx   (wbb_alloc_idx),
     .i_wbb_alloc_addr  (wbb_alloc_addr),
     .i_wbb_alloc_owned (wbb_alloc_owned),

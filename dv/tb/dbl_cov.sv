@@ -33,7 +33,6 @@ module dbl_cov
     input logic  [WBB_ENTRIES-1:0] i_wbb_owned,
     input addr_t                   i_wbb_addr       [WBB_ENTRIES],
     input logic                    i_wbb_alloc_valid,
-    input logic                    i_wbb_alloc_ready,
 
     // Relocation move
     input logic  i_move_valid,
@@ -206,7 +205,8 @@ module dbl_cov
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_tag_events.reloc_success);
 
   c_wbb_full :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wbb_alloc_valid && !i_wbb_alloc_ready);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dec_valid && i_dec.kind == DEC_WBB_WAIT);
 
   c_walker_pause :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_part_hold & i_queue_valid) != '0);
@@ -254,7 +254,6 @@ bind dbl_top dbl_cov u_cov (
     .i_wbb_owned      (u_mshr.u_wbb.owned_r),
     .i_wbb_addr       (u_mshr.u_wbb.addr_r),
     .i_wbb_alloc_valid(wbb_alloc_valid),
-    .i_wbb_alloc_ready(wbb_alloc_ready),
     .i_move_valid     (move_valid),
     .i_move_ready     (move_ready),
     .i_move_addr      (move_addr),

@@ -159,7 +159,6 @@ module dbl_tb;
     .i_trk_free_valid  (u_dut.ent_free_valid),
     .i_trk_free_part   (u_dut.ent_free_part),
     .i_wbb_alloc_valid (u_dut.wbb_alloc_valid),
-    .i_wbb_alloc_ready (u_dut.wbb_alloc_ready),
     .i_wbb_alloc_idx   (u_dut.wbb_alloc_idx),
     .i_axi_arvalid     (tb_if.axi_arvalid),
     .i_axi_arready     (tb_if.axi_arready),

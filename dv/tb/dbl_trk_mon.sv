@@ -29,7 +29,6 @@ module dbl_trk_mon
     input logic  i_trk_free_valid,
     input part_t i_trk_free_part,
     input logic  i_wbb_alloc_valid,
-    input logic  i_wbb_alloc_ready,
     input wbb_t  i_wbb_alloc_idx,
 
     // Memory port
@@ -254,7 +253,7 @@ module dbl_trk_mon
       if (i_credit_valid) held--;
 
       // Decision
-      if (i_dec_valid && i_dec.kind == DEC_ALLOC) begin
+      if (i_dec_valid && (i_dec.kind inside {DEC_ALLOC, DEC_WBB_WAIT})) begin
         int e;
         life_t l;
         e = int'(i_dec.ent);
@@ -329,7 +328,7 @@ module dbl_trk_mon
       end
 
       // Write-back entries
-      if (i_wbb_alloc_valid && i_wbb_alloc_ready) begin
+      if (i_wbb_alloc_valid) begin
         wbb_alloc_at[i_wbb_alloc_idx] = cycle;
         wbb_busy++;
       end
