@@ -33,6 +33,7 @@ rtl/dbl_mshr_retire.sv
 rtl/dbl_mshr_step.sv
 rtl/dbl_mshr_ent.sv
 rtl/dbl_mshr_wbb.sv
+rtl/dbl_mshr_resv.sv
 rtl/dbl_mshr.sv
 rtl/dbl_data_rsp.sv
 rtl/dbl_data.sv

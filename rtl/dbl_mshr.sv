@@ -37,6 +37,7 @@ module dbl_mshr
   output ent_t                             o_replay_ent,
   output logic [1:0]                       o_replay_gen,
   output logic                             o_replay_err,
+  output logic                             o_replay_wbb,
 
   // Miss entry retirement
   output logic                             o_ent_free_valid,
@@ -66,6 +67,12 @@ module dbl_mshr
   input  addr_t                            i_wbb_alloc_addr,
   input  logic                             i_wbb_alloc_owned,
   input  ent_t                             i_wbb_alloc_ent,
+
+  // Write-back buffer reservations
+  output logic [WBB_W:0]                   o_wbb_avail,
+  input  logic                             i_wbb_claim,
+  input  logic                             i_wbb_giveback,
+  input  logic [POOL_SLOTS-1:0]            i_slot_internal,
 
   // Write-back buffer data
   input  logic                             i_wbb_wr_valid,
@@ -147,6 +154,10 @@ module dbl_mshr
   logic                    wbb_req_grant;
   wbb_t                    wbb_req_idx;
   logic [WBB_ENTRIES-1:0]  wbb_hold;
+  logic                    handoff_valid;
+  ent_t                    handoff_ent;
+  logic                    handoff_ok;
+  logic [MISS_ENTRIES-1:0] resv_drop;
 
   dbl_mshr_wbb u_wbb (
       .i_clk         (i_clk),
@@ -194,6 +205,32 @@ module dbl_mshr
       .i_axi_bresp   (i_axi_bresp),
       .o_wr_err      (o_wr_err),
       .o_wr_err_addr (o_wr_err_addr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write-back reservations
+  // ---------------------------------------------------------------------------
+
+  dbl_mshr_resv u_resv (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_dec_valid     (i_dec_valid),
+      .i_dec_kind      (i_dec.kind),
+      .i_dec_ent       (i_dec.ent),
+      .i_dec_slot      (i_dec.slot),
+      .i_dec_take      (i_dec.wbb_take),
+      .i_dec_drop      (i_dec.wbb_drop),
+      .i_slot_internal (i_slot_internal),
+      .i_claim         (i_wbb_claim),
+      .i_giveback      (i_wbb_giveback),
+      .i_ent_drop      (resv_drop),
+      .i_alloc         (wbb_new_valid),
+      .i_free          (wbb_done_valid),
+      .i_busy          (wbb_busy),
+      .o_avail         (o_wbb_avail),
+      .i_handoff_ok    (handoff_ok),
+      .o_handoff_valid (handoff_valid),
+      .o_handoff_ent   (handoff_ent)
   );
 
   // ---------------------------------------------------------------------------
@@ -295,6 +332,11 @@ module dbl_mshr
       .i_wbb_req_grant  (wbb_req_grant),
       .i_wbb_req_idx    (wbb_req_idx),
       .o_wbb_hold       (wbb_hold),
+      .i_handoff_valid  (handoff_valid),
+      .i_handoff_ent    (handoff_ent),
+      .o_handoff_ok     (handoff_ok),
+      .o_resv_drop      (resv_drop),
+      .o_replay_wbb     (o_replay_wbb),
       .o_dcmd_valid     (o_dcmd_valid),
       .i_dcmd_ready     (i_dcmd_ready),
       .o_dcmd           (o_dcmd),

@@ -22,6 +22,8 @@ module dbl_mshr_chain
   input  slot_t                            i_push_front_slot,
   input  logic                             i_prepend_valid,
   input  ent_t                             i_prepend_ent,
+  input  logic                             i_handoff_valid,
+  input  ent_t                             i_handoff_ent,
   input  logic [MISS_ENTRIES-1:0][1:0]         i_gen,
   input  logic [MISS_ENTRIES-1:0]              i_err,
   output logic [MISS_ENTRIES-1:0]              o_busy,
@@ -32,7 +34,8 @@ module dbl_mshr_chain
   output slot_t                            o_replay_slot,
   output ent_t                             o_replay_ent,
   output logic [1:0]                       o_replay_gen,
-  output logic                             o_replay_err
+  output logic                             o_replay_err,
+  output logic                             o_replay_wbb
 );
 
   // ---------------------------------------------------------------------------
@@ -62,6 +65,8 @@ module dbl_mshr_chain
   cnt_t                    inflight_nxt   [MISS_ENTRIES];
   logic  [MISS_ENTRIES-1:0]    stale_r;
   logic  [MISS_ENTRIES-1:0]    stale_nxt;
+  logic  [MISS_ENTRIES-1:0]    held_r;
+  logic  [MISS_ENTRIES-1:0]    held_nxt;
 
   // ---------------------------------------------------------------------------
   // Decision decode
@@ -77,11 +82,12 @@ module dbl_mshr_chain
       dec_merge[t]   = i_dec_valid && (i_dec_ent == ent_t'(t)) && (i_dec_kind == DEC_MERGE);
       dec_done[t]    = i_dec_valid && (i_dec_ent == ent_t'(t)) && (i_dec_kind == DEC_REPLAY_DONE);
       dec_primary[t] = i_dec_valid && (i_dec_ent == ent_t'(t))
-                    && (i_dec_kind == DEC_REPLAY_PRIMARY);
+                    && ((i_dec_kind == DEC_REPLAY_PRIMARY) || (i_dec_kind == DEC_REPLAY_WBB_WAIT));
       dec_replay[t]  = i_dec_valid && (i_dec_ent == ent_t'(t))
                     && ((i_dec_kind == DEC_REPLAY_DONE)
                      || (i_dec_kind == DEC_REPLAY_PRIMARY)
-                     || (i_dec_kind == DEC_REPLAY_SQUASH));
+                     || (i_dec_kind == DEC_REPLAY_SQUASH)
+                     || (i_dec_kind == DEC_REPLAY_WBB_WAIT));
     end
   end
 
@@ -98,6 +104,7 @@ module dbl_mshr_chain
   ent_t                    replay_ent_r;
   logic  [1:0]             replay_gen_r;
   logic                    replay_err_r;
+  logic                    replay_wbb_r;
 
   always_comb begin
     for (int t = 0; t < MISS_ENTRIES; t++) begin
@@ -188,6 +195,15 @@ module dbl_mshr_chain
                       - cnt_t'(dec_replay[t]);
       stale_nxt[t]    = (stale_r[t] || dec_primary[t]) && (inflight_nxt[t] != '0);
 
+      // The first replay after a hand-off is the primary and carries the entry
+      held_nxt[t] = held_r[t];
+      if (replay_load && (replay_pick == ent_t'(t))) begin
+        held_nxt[t] = 1'b0;
+      end
+      if (i_handoff_valid && (i_handoff_ent == ent_t'(t))) begin
+        held_nxt[t] = 1'b1;
+      end
+
       o_busy[t] = chain_r[t] || (inflight_r[t] != '0) || stale_r[t];
     end
   end
@@ -201,6 +217,7 @@ module dbl_mshr_chain
       chain_r        <= '0;
       cursor_valid_r <= '0;
       stale_r        <= '0;
+      held_r         <= '0;
       replay_valid_r <= 1'b0;
       replay_last_r  <= '0;
       for (int t = 0; t < MISS_ENTRIES; t++) begin
@@ -210,6 +227,7 @@ module dbl_mshr_chain
       chain_r        <= chain_nxt;
       cursor_valid_r <= cursor_valid_nxt;
       stale_r        <= stale_nxt;
+      held_r         <= held_nxt;
       for (int t = 0; t < MISS_ENTRIES; t++) begin
         inflight_r[t] <= inflight_nxt[t];
       end
@@ -241,6 +259,7 @@ module dbl_mshr_chain
       replay_ent_r  <= replay_pick;
       replay_gen_r  <= i_gen[replay_pick];
       replay_err_r  <= i_err[replay_pick];
+      replay_wbb_r  <= held_r[replay_pick];
     end
   end
 
@@ -249,6 +268,7 @@ module dbl_mshr_chain
   assign o_replay_ent   = replay_ent_r;
   assign o_replay_gen   = replay_gen_r;
   assign o_replay_err   = replay_err_r;
+  assign o_replay_wbb   = replay_wbb_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -257,13 +277,14 @@ module dbl_mshr_chain
 `ifndef SYNTHESIS
   a_replay_dec_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_valid && (i_dec_kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY, DEC_REPLAY_SQUASH})
+    i_dec_valid && (i_dec_kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY, DEC_REPLAY_SQUASH,
+                                       DEC_REPLAY_WBB_WAIT})
     |-> (inflight_r[i_dec_ent] != '0))
   else $error("dbl_mshr_chain: replay decision without a replay in flight");
 
   a_chain_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_valid && (i_dec_kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY})
+    i_dec_valid && (i_dec_kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY, DEC_REPLAY_WBB_WAIT})
     |-> chain_r[i_dec_ent] && (head_r[i_dec_ent] == i_dec_slot) && i_replaying[i_dec_ent])
   else $error("dbl_mshr_chain: replay decision not at the chain head");
 
@@ -278,9 +299,19 @@ module dbl_mshr_chain
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_replay_valid && !i_replay_ready
     |=> o_replay_valid && $stable(
-      {o_replay_slot, o_replay_ent, o_replay_gen, o_replay_err}
+      {o_replay_slot, o_replay_ent, o_replay_gen, o_replay_err, o_replay_wbb}
   ))
   else $error("dbl_mshr_chain: replay changed while stalled");
+
+  a_handoff_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_handoff_valid |-> !held_r[i_handoff_ent] && !i_replaying[i_handoff_ent])
+  else $error("dbl_mshr_chain: second write-back entry handed to one miss entry");
+
+  a_held_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    replay_load && held_r[replay_pick] |-> (cursor_r[replay_pick] == head_r[replay_pick]))
+  else $error("dbl_mshr_chain: reserved replay other than the primary");
 `endif
 
 endmodule

@@ -77,6 +77,13 @@ module dbl_mshr_ent
   // Write-back buffer entries held behind reads
   output logic [WBB_ENTRIES-1:0]           o_wbb_hold,
 
+  // Write-back reservations
+  input  logic                             i_handoff_valid,
+  input  ent_t                             i_handoff_ent,
+  output logic                             o_handoff_ok,
+  output logic [MISS_ENTRIES-1:0]          o_resv_drop,
+  output logic                             o_replay_wbb,
+
   // Data store commands
   output logic                             o_dcmd_valid,
   input  logic                             i_dcmd_ready,
@@ -164,15 +171,21 @@ module dbl_mshr_ent
   logic  [MISS_ENTRIES-1:0]    dec_hit;
   logic  [MISS_ENTRIES-1:0]    dec_alloc;
   logic  [MISS_ENTRIES-1:0]    dec_primary;
+  logic  [MISS_ENTRIES-1:0]    dec_wait;
+  logic                    dec_new;
   logic                    dec_hold;
 
+  // A wait for a write-back entry takes its miss entry as the primary would
   always_comb begin
     for (int t = 0; t < MISS_ENTRIES; t++) begin
       dec_hit[t]     = i_dec_valid && (i_dec.ent == ent_t'(t));
-      dec_alloc[t]   = dec_hit[t] && (i_dec.kind == DEC_ALLOC);
-      dec_primary[t] = dec_hit[t] && (i_dec.kind == DEC_REPLAY_PRIMARY);
+      dec_alloc[t]   = dec_hit[t] && (i_dec.kind inside {DEC_ALLOC, DEC_WBB_WAIT});
+      dec_primary[t] = dec_hit[t] && (i_dec.kind inside {DEC_REPLAY_PRIMARY, DEC_REPLAY_WBB_WAIT});
+      dec_wait[t]    = dec_hit[t] && (i_dec.kind inside {DEC_WBB_WAIT, DEC_REPLAY_WBB_WAIT});
     end
-    dec_hold = i_dec.install || ((i_dec.op == OP_CLEAN_INV) && i_dec.hit);
+    dec_new  = i_dec_valid && (i_dec.kind inside {DEC_ALLOC, DEC_WBB_WAIT});
+    dec_hold = !(i_dec.kind inside {DEC_WBB_WAIT, DEC_REPLAY_WBB_WAIT})
+            && (i_dec.install || ((i_dec.op == OP_CLEAN_INV) && i_dec.hit));
   end
 
   // Miss entries match on the address alone and a miss that does not install is
@@ -240,7 +253,7 @@ module dbl_mshr_ent
 
     // An allocation always takes one of the two miss entries offered, so the
     // flag needs only the allocation and not its entry, which is late.
-    o_alloc_ok = two_free(free) || ((|free) && !(i_dec_valid && (i_dec.kind == DEC_ALLOC)));
+    o_alloc_ok = two_free(free) || ((|free) && !dec_new);
   end
 
   always_comb begin
@@ -477,6 +490,10 @@ module dbl_mshr_ent
       .i_dec             (i_dec),
       .i_dec_alloc       (dec_alloc),
       .i_dec_primary     (dec_primary),
+      .i_dec_wait        (dec_wait),
+      .i_handoff_valid   (i_handoff_valid),
+      .i_handoff_ent     (i_handoff_ent),
+      .o_resv_drop       (o_resv_drop),
       .i_marked          (marked),
       .i_resolved        (resolved),
       .i_wbb_clear       (wbb_clear),
@@ -549,9 +566,16 @@ module dbl_mshr_ent
   // Chains and replays
   // ---------------------------------------------------------------------------
 
+  logic                    prepend_read;
   logic                    prepend_valid;
+  ent_t                    prepend_ent;
 
-  assign prepend_valid = i_r_valid && (kind_r[i_r_ent] == K_WR_PART);
+  // A handed-off entry puts its own slot at the front of its chain, in a
+  // cycle in which no partial write's read beat uses the link port
+  assign prepend_read  = i_r_valid && (kind_r[i_r_ent] == K_WR_PART);
+  assign o_handoff_ok  = !prepend_read;
+  assign prepend_valid = prepend_read || i_handoff_valid;
+  assign prepend_ent   = i_handoff_valid ? i_handoff_ent : i_r_ent;
 
   dbl_mshr_chain u_chain (
       .i_clk             (i_clk),
@@ -565,7 +589,9 @@ module dbl_mshr_ent
       .i_push_front      (push_front),
       .i_push_front_slot (push_front_slot),
       .i_prepend_valid   (prepend_valid),
-      .i_prepend_ent     (i_r_ent),
+      .i_prepend_ent     (prepend_ent),
+      .i_handoff_valid   (i_handoff_valid),
+      .i_handoff_ent     (i_handoff_ent),
       .i_gen             (gen_r),
       .i_err             (replay_err_r),
       .o_busy            (chain_busy),
@@ -574,7 +600,8 @@ module dbl_mshr_ent
       .o_replay_slot     (o_replay_slot),
       .o_replay_ent      (o_replay_ent),
       .o_replay_gen      (o_replay_gen),
-      .o_replay_err      (o_replay_err)
+      .o_replay_err      (o_replay_err),
+      .o_replay_wbb      (o_replay_wbb)
   );
 
   // ---------------------------------------------------------------------------
@@ -592,12 +619,12 @@ module dbl_mshr_ent
 
   a_one_ent_per_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_valid && (i_dec.kind == DEC_ALLOC) |-> (same_addr == '0))
+    dec_new |-> (same_addr == '0))
   else $error("dbl_mshr_ent: second entry for one address");
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_valid && (i_dec.kind == DEC_ALLOC) |-> !active_r[i_dec.ent])
+    dec_new |-> !active_r[i_dec.ent])
   else $error("dbl_mshr_ent: allocation of an active miss entry");
 
   a_search_onehot :
@@ -611,7 +638,8 @@ module dbl_mshr_ent
 
   a_replay_dec_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_valid && (i_dec.kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY, DEC_REPLAY_SQUASH})
+    i_dec_valid && (i_dec.kind inside {DEC_REPLAY_DONE, DEC_REPLAY_PRIMARY, DEC_REPLAY_SQUASH,
+                                       DEC_REPLAY_WBB_WAIT})
     |-> active_r[i_dec.ent])
   else $error("dbl_mshr_ent: replay decision for an inactive entry");
 

@@ -14,6 +14,12 @@ module dbl_mshr_step
     input dec_t                    i_dec,
     input logic [MISS_ENTRIES-1:0] i_dec_alloc,
     input logic [MISS_ENTRIES-1:0] i_dec_primary,
+    input logic [MISS_ENTRIES-1:0] i_dec_wait,
+
+    // Write-back entry handed to a waiting entry
+    input  logic                    i_handoff_valid,
+    input  ent_t                    i_handoff_ent,
+    output logic [MISS_ENTRIES-1:0] o_resv_drop,
 
     // Waits
     input logic [MISS_ENTRIES-1:0] i_marked,
@@ -109,15 +115,16 @@ module dbl_mshr_step
   logic      dec_hold;
 
   assign dec_kind = kind_of(i_dec.op, i_dec.hit, i_dec.install, i_dec.full);
-  assign dec_hold = i_dec.install || ((i_dec.op == OP_CLEAN_INV) && i_dec.hit);
+  assign dec_hold = !(i_dec.kind inside {DEC_WBB_WAIT, DEC_REPLAY_WBB_WAIT})
+                 && (i_dec.install || ((i_dec.op == OP_CLEAN_INV) && i_dec.hit));
 
   // The decode of kind and entry arrives as vectors. Entries match on the
   // address alone and a miss that does not install is uncached, so the domain
-  // and uncached fields are not kept.
+  // and uncached fields are not kept. Reservations are counted elsewhere.
   /* verilator lint_off UNUSEDSIGNAL */
   logic dec_unused;
   assign dec_unused = ^{
-    i_dec_valid, i_dec.kind, i_dec.ent, i_dec.dom, i_dec.uncached, i_dec.wbb_take, i_dec.wbb_drop
+    i_dec_valid, i_dec.ent, i_dec.dom, i_dec.uncached, i_dec.wbb_take, i_dec.wbb_drop
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -172,6 +179,8 @@ module dbl_mshr_step
 
   logic       [MISS_ENTRIES-1:0]      replay_start;
   logic       [MISS_ENTRIES-1:0]      push_front;
+  logic       [MISS_ENTRIES-1:0]      handoff;
+  logic       [MISS_ENTRIES-1:0]      resv_drop;
 
   // ---------------------------------------------------------------------------
   // Phase steps
@@ -183,7 +192,7 @@ module dbl_mshr_step
 
     last_beat         = 1'b0;
     entry_err         = 1'b0;
-    o_push_front_slot = slot_r[i_r_ent];
+    o_push_front_slot = i_handoff_valid ? slot_r[i_handoff_ent] : slot_r[i_r_ent];
 
     for (int t = 0; t < MISS_ENTRIES; t++) begin
       active_nxt[t]      = active_r[t];
@@ -210,6 +219,8 @@ module dbl_mshr_step
       victim_idx_nxt[t]  = victim_idx_r[t];
       replay_start[t]    = 1'b0;
       push_front[t]      = 1'b0;
+      handoff[t]         = i_handoff_valid && (i_handoff_ent == ent_t'(t));
+      resv_drop[t]       = 1'b0;
       entry_err          = 1'b0;
 
       // Write-back waits
@@ -296,6 +307,7 @@ module dbl_mshr_step
                 if (i_resolved[t] && i_wbb_clear[t]) begin
                   phase_nxt[t]   = wait_err_r[t] ? P_RSP : P_WBALLOC;
                   rsp_err_nxt[t] = wait_err_r[t];
+                  resv_drop[t]   = wait_err_r[t];
                 end
               end
               default: begin
@@ -384,6 +396,14 @@ module dbl_mshr_step
           end
         end
 
+        // The primary replays first, holding the entry handed to it
+        P_RESV: begin
+          if (handoff[t]) begin
+            push_front[t]   = 1'b1;
+            replay_start[t] = 1'b1;
+          end
+        end
+
         default: begin
         end
       endcase
@@ -394,6 +414,10 @@ module dbl_mshr_step
 
       if (i_dec_primary[t]) begin
         phase_nxt[t] = P_WAIT;
+      end
+
+      if (i_dec_wait[t]) begin
+        phase_nxt[t] = P_RESV;
       end
 
       if (entry_err) begin
@@ -469,6 +493,7 @@ module dbl_mshr_step
 
   assign o_replay_start = replay_start;
   assign o_push_front   = push_front;
+  assign o_resv_drop    = resv_drop;
   assign o_active       = active_r;
   assign o_phase        = phase_r;
   assign o_kind         = kind_r;
@@ -501,6 +526,17 @@ module dbl_mshr_step
     i_retire_valid |-> !(hold_r[i_retire_ent] && (kind_r[i_retire_ent] != K_CI_HIT)
                          && (rsp_err_r[i_retire_ent] || read_err_r[i_retire_ent])))
   else $error("dbl_mshr_step: entry retired holding a failed install");
+
+  a_handoff_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_handoff_valid |-> active_r[i_handoff_ent] && (phase_r[i_handoff_ent] == P_RESV)
+                        && !i_dec_primary[i_handoff_ent])
+  else $error("dbl_mshr_step: write-back entry handed to an entry that does not wait");
+
+  a_wait_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_dec_wait != '0) |-> (i_dec_wait & ~(i_dec_alloc | i_dec_primary)) == '0)
+  else $error("dbl_mshr_step: wait decision without its miss entry");
 
   a_replay_start_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(push_front))

@@ -148,6 +148,7 @@ module dbl_top
   ent_t                             replay_ent;
   logic [1:0]                       replay_gen;
   logic                             replay_err;
+  logic                             replay_wbb;
   logic                             credit_valid;
   part_t                            credit_part;
   logic                             ent_free_valid;
@@ -201,15 +202,9 @@ module dbl_top
   fptr_t                            rel_fptr;
   logic                             rel_done;
   logic                             wbb_alloc_valid;
-  // The miss unit does not count give-backs yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                             wbb_giveback;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [WBB_W:0]                   wbb_avail;
-  // The miss unit does not count reservations yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                             wbb_claim;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             wbb_giveback;
   wbb_t                             wbb_alloc_idx;
   addr_t                            wbb_alloc_addr;
   logic                             wbb_alloc_owned;
@@ -327,7 +322,7 @@ module dbl_top
     .i_replay_trk     (replay_ent),
     .i_replay_gen     (replay_gen),
     .i_replay_err     (replay_err),
-    .i_replay_wbb     (1'b0),
+    .i_replay_wbb     (replay_wbb),
     .o_adm_valid      (adm_valid),
     .i_adm_ready      (adm_ready),
     .o_adm_req        (adm_req),
@@ -391,8 +386,6 @@ module dbl_top
   // ---------------------------------------------------------------------------
   // Tag store and decision
   // ---------------------------------------------------------------------------
-
-  assign wbb_avail = (WBB_W + 1)'(WBB_ENTRIES);
 
   dbl_tag u_tag (
     .i_clk           (i_clk),
@@ -568,6 +561,7 @@ module dbl_top
     .o_replay_ent      (replay_ent),
     .o_replay_gen      (replay_gen),
     .o_replay_err      (replay_err),
+    .o_replay_wbb      (replay_wbb),
     .o_ent_free_valid  (ent_free_valid),
     .o_ent_free_part   (ent_free_part),
     .i_part_min        (part_min),
@@ -585,6 +579,10 @@ module dbl_top
     .i_wbb_alloc_addr  (wbb_alloc_addr),
     .i_wbb_alloc_owned (wbb_alloc_owned),
     .i_wbb_alloc_ent   (wbb_alloc_ent),
+    .o_wbb_avail       (wbb_avail),
+    .i_wbb_claim       (wbb_claim),
+    .i_wbb_giveback    (wbb_giveback),
+    .i_slot_internal   (slot_internal),
     .i_wbb_wr_valid    (wbb_wr_valid),
     .i_wbb_wr          (wbb_wr),
     .o_dcmd_valid      (trk_dcmd_valid),
