@@ -51,6 +51,7 @@ module tb;
   ent_t                                replay_trk;
   logic      [           1:0]          replay_gen;
   logic                                replay_err;
+  logic                                replay_wbb;
   logic                                adm_valid;
   logic                                adm_ready;
   req_t                                adm_req;
@@ -107,6 +108,7 @@ module tb;
       .i_replay_trk    (replay_trk),
       .i_replay_gen    (replay_gen),
       .i_replay_err    (replay_err),
+      .i_replay_wbb    (replay_wbb),
       .o_adm_valid     (adm_valid),
       .i_adm_ready     (adm_ready),
       .o_adm_req       (adm_req),
@@ -250,6 +252,7 @@ module tb;
     ent_t       ent;
     logic [1:0] gen;
     logic       err;
+    logic       wbb;
   } replay_t;
 
   replay_t       replay_q        [$];
@@ -371,6 +374,7 @@ module tb;
       replay_trk   = replay_cur.ent;
       replay_gen   = replay_cur.gen;
       replay_err   = replay_cur.err;
+      replay_wbb   = replay_cur.wbb;
     end
     if (replay_valid && replay_ready) begin
       replay_pend.push_back(replay_cur);
@@ -484,7 +488,7 @@ module tb;
       if (at < 0) return;
       check(
           adm_req.ent == replay_pend[at].ent && adm_req.gen == replay_pend[at].gen &&
-            adm_req.err == replay_pend[at].err,
+            adm_req.err == replay_pend[at].err && adm_req.wbb_held == replay_pend[at].wbb,
           "replay fields from the replay port");
       for (int i = 0; i < at; i++) begin
         check(replay_pend[i].ent != adm_req.ent, $sformatf(
@@ -508,7 +512,8 @@ module tb;
         $sformatf("fields of id %0d", id));
     check(adm_req.malformed == by_id[id].malformed, $sformatf("malformed flag of id %0d", id));
     check(adm_req.full == by_id[id].full, $sformatf("full flag of id %0d", id));
-    check(!adm_req.replay && adm_req.ent == '0 && adm_req.gen == '0 && !adm_req.err,
+    check(!adm_req.replay && adm_req.ent == '0 && adm_req.gen == '0 && !adm_req.err
+            && !adm_req.wbb_held,
           "new request carries no replay fields");
     check(id_of_slot[adm_req.slot] < 0, "slot of an admitted request is unique");
     for (int o = 0; o < 256; o++) begin
@@ -906,6 +911,7 @@ module tb;
     r.ent  = ent_t'(trk);
     r.gen  = 2'($urandom());
     r.err  = 1'($urandom());
+    r.wbb  = 1'($urandom());
     return r;
   endfunction
 
@@ -1201,6 +1207,7 @@ module tb;
     replay_trk      = '0;
     replay_gen      = '0;
     replay_err      = 1'b0;
+    replay_wbb      = 1'b0;
     credit_valid    = 1'b0;
     credit_part     = '0;
     ent_free_valid  = 1'b0;

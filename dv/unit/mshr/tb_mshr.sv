@@ -37,6 +37,7 @@ module tb_mshr;
     ent_t    ent;
     logic [1:0] gen;
     logic    err;
+    logic    held;
   } look_t;
 
   typedef struct packed {
@@ -102,6 +103,7 @@ module tb_mshr;
   ent_t                       replay_ent;
   logic [1:0]                 replay_gen;
   logic                       replay_err;
+  logic                       replay_wbb;
   logic                       ent_free_valid;
   part_t                      ent_free_part;
   logic [PARTITIONS-1:0][TRK_W:0] part_min;
@@ -115,11 +117,13 @@ module tb_mshr;
   fptr_t                      rel_fptr;
   logic                       rel_done;
   logic                       wbb_alloc_valid;
-  logic                       wbb_alloc_ready;
   wbb_t                       wbb_alloc_idx;
   addr_t                      wbb_alloc_addr;
   logic                       wbb_alloc_owned;
   ent_t                       wbb_alloc_ent;
+  logic [WBB_W:0]             wbb_avail;
+  logic                       wbb_giveback;
+  logic [POOL_SLOTS-1:0]      slot_internal;
   logic                       wbb_wr_valid;
   wbb_wr_t                    wbb_wr;
   logic                       dcmd_valid;
@@ -187,6 +191,7 @@ module tb_mshr;
       .o_replay_ent      (replay_ent),
       .o_replay_gen      (replay_gen),
       .o_replay_err      (replay_err),
+      .o_replay_wbb      (replay_wbb),
       .o_ent_free_valid  (ent_free_valid),
       .o_ent_free_part   (ent_free_part),
       .i_part_min        (part_min),
@@ -200,11 +205,14 @@ module tb_mshr;
       .o_rel_fptr        (rel_fptr),
       .i_rel_done        (rel_done),
       .i_wbb_alloc_valid (wbb_alloc_valid),
-      .o_wbb_alloc_ready (wbb_alloc_ready),
       .o_wbb_alloc_idx   (wbb_alloc_idx),
       .i_wbb_alloc_addr  (wbb_alloc_addr),
       .i_wbb_alloc_owned (wbb_alloc_owned),
       .i_wbb_alloc_ent   (wbb_alloc_ent),
+      .o_wbb_avail       (wbb_avail),
+      .i_wbb_claim       (1'b0),
+      .i_wbb_giveback    (wbb_giveback),
+      .i_slot_internal   (slot_internal),
       .i_wbb_wr_valid    (wbb_wr_valid),
       .i_wbb_wr          (wbb_wr),
       .o_dcmd_valid      (dcmd_valid),
@@ -309,6 +317,7 @@ module tb_mshr;
   int          read_frees;
   int          last_read_cycle;
   int          merges;
+  int          waits;
   int          squashes;
   int          primaries;
   int          releases;
@@ -529,6 +538,9 @@ module tb_mshr;
     int    e;
     int    tries;
     logic  found;
+    logic  want;
+    logic  room;
+    logic  wait_wbb;
 
     request   = pool[look_d.slot];
     out       = '0;
@@ -539,11 +551,13 @@ module tb_mshr;
 
     // Forwarding from the decision still in the output register
     if (dec_reg_valid) begin
-      if (!look_d.replay && dec_reg.kind == DEC_ALLOC && dec_reg.addr == request.addr) begin
+      if (!look_d.replay && dec_reg.kind inside {DEC_ALLOC, DEC_WBB_WAIT}
+          && dec_reg.addr == request.addr) begin
         match     = 1'b1;
         match_ent = dec_reg.ent;
       end
-      if (look_d.replay && dec_reg.kind == DEC_REPLAY_PRIMARY && dec_reg.ent == look_d.ent) begin
+      if (look_d.replay && dec_reg.kind inside {DEC_REPLAY_PRIMARY, DEC_REPLAY_WBB_WAIT}
+          && dec_reg.ent == look_d.ent) begin
         squash = 1'b1;
       end
     end
@@ -560,9 +574,14 @@ module tb_mshr;
     fire     = 1'b1;
 
     if (look_d.replay && squash) begin
+      if (look_d.held) begin
+        fail($sformatf("replay of slot %0d squashed while it holds a write-back entry",
+                       look_d.slot));
+      end
       out.kind = DEC_REPLAY_SQUASH;
       return;
     end
+    out.wbb_drop = look_d.replay && look_d.held;
     if (look_d.replay && look_d.err) begin
       respond(look_d.slot, RSP_MEM_ERR, 1'b0, '0);
       if (request.op == OP_READ) begin
@@ -579,6 +598,26 @@ module tb_mshr;
     end
 
     e = find_line(request.addr, request.dom);
+
+    // Write-back reservation, against the count less the own take presented now
+    want = (request.op == OP_CLEAN_INV) ? (e >= 0) :
+           ((e < 0) && ((request.op != OP_READ) || !unc_addr.exists(request.addr)));
+    room = int'(wbb_avail) > int'(dec_reg_valid && dec_reg.wbb_take);
+    wait_wbb = want && !look_d.held && !room;
+    if (wait_wbb) begin
+      out.kind = look_d.replay ? DEC_REPLAY_WBB_WAIT : DEC_WBB_WAIT;
+      out.hit  = (request.op == OP_CLEAN_INV);
+      out.fptr = (e >= 0) ? fptr_t'(e) : '0;
+      if (!look_d.replay) begin
+        if (!alloc_ok) begin
+          fail("no free tracker for an admitted request");
+        end
+        allocs++;
+      end
+      waits++;
+      return;
+    end
+
     if (e >= 0 && request.op != OP_CLEAN_INV) begin
       if (request.op == OP_READ) begin
         respond(look_d.slot, RSP_OKAY, 1'b0, ent_data[e][0+:BEAT_W]);
@@ -607,6 +646,8 @@ module tb_mshr;
 
     if (request.op == OP_CLEAN_INV) begin
       if (e >= 0) begin
+        out.wbb_take = !look_d.held;
+        out.wbb_drop = 1'b0;
         seq_last++;
         out.seq  = seq_last;
         out.hit  = 1'b1;
@@ -633,6 +674,10 @@ module tb_mshr;
       end
     end
 
+    if (found || request.op != OP_READ) begin
+      out.wbb_take = !look_d.held;
+      out.wbb_drop = 1'b0;
+    end
     if (found) begin
       seq_last++;
       out.seq     = seq_last;
@@ -673,6 +718,7 @@ module tb_mshr;
       rel_ready       <= 1'b0;
       rel_done        <= 1'b0;
       wbb_alloc_valid <= 1'b0;
+      wbb_giveback    <= 1'b0;
       wbb_wr_valid    <= 1'b0;
       dcmd_ready      <= 1'b0;
       rbeat_ready     <= 1'b0;
@@ -718,6 +764,7 @@ module tb_mshr;
         look.ent    = replay_ent;
         look.gen    = replay_gen;
         look.err    = replay_err;
+        look.held   = replay_wbb;
       end else if (new_q.size() != 0 && !quiet_source && credits < int'(MISS_ENTRIES) && coin(70)) begin
         pick = -1;
         for (int s = 0; s < POOL_SLOTS; s++) begin
@@ -739,6 +786,7 @@ module tb_mshr;
           look.ent    = '0;
           look.gen    = '0;
           look.err    = 1'b0;
+          look.held   = 1'b0;
         end
       end
       search_valid  <= look_valid;
@@ -856,6 +904,7 @@ module tb_mshr;
 
     mark_valid <= 1'b0;
     resolved_valid <= 1'b0;
+    wbb_giveback <= 1'b0;
     case (job_state)
       0: begin
         if (job_q.size() != 0) begin
@@ -867,6 +916,7 @@ module tb_mshr;
             resolved_valid <= 1'b1;
             resolved_seq   <= job.seq;
             resolved_last = job.seq;
+            wbb_giveback  <= 1'b1;
           end
         end
       end
@@ -884,34 +934,33 @@ module tb_mshr;
         end
       end
       2: begin
-        if (wbb_alloc_ready) begin
-          wbb_alloc_valid <= 1'b0;
-          for (int b = 0; b < 2; b++) begin
-            item.wbb  = wbb_alloc_idx;
-            item.beat = b[0];
-            item.data = ent_data[job.victim_fptr][b*BEAT_W+:BEAT_W];
-            item.strb = '1;
-            wq.push_back(item);
-          end
-          wbb_open[wbb_alloc_idx]   = 1'b1;
-          wbb_beats[wbb_alloc_idx]  = 0;
-          for (int f = 0; f < CACHE_ENTRIES; f++) begin
-            if (victim_wbb[f] == int'(wbb_alloc_idx)) begin
-              victim_wbb[f] = -1;
-            end
-          end
-          victim_wbb[job.victim_fptr] = int'(wbb_alloc_idx);
-          wbb_addr_m[wbb_alloc_idx] = job.victim_addr;
-          wbb_order[wbb_alloc_idx]  = wbb_count;
-          wbb_since[wbb_alloc_idx]  = cycle;
-          wbb_seq[wbb_alloc_idx]    = job.seq;
-          wbb_queue[job.victim_addr].push_back(wbb_count);
-          wbb_count++;
-          job_state = 3;
-          resolved_valid <= 1'b1;
-          resolved_seq   <= job.seq;
-          resolved_last = job.seq;
+        // The buffer takes a reserved allocation in the cycle it is presented
+        wbb_alloc_valid <= 1'b0;
+        for (int b = 0; b < 2; b++) begin
+          item.wbb  = wbb_alloc_idx;
+          item.beat = b[0];
+          item.data = ent_data[job.victim_fptr][b*BEAT_W+:BEAT_W];
+          item.strb = '1;
+          wq.push_back(item);
         end
+        wbb_open[wbb_alloc_idx]   = 1'b1;
+        wbb_beats[wbb_alloc_idx]  = 0;
+        for (int f = 0; f < CACHE_ENTRIES; f++) begin
+          if (victim_wbb[f] == int'(wbb_alloc_idx)) begin
+            victim_wbb[f] = -1;
+          end
+        end
+        victim_wbb[job.victim_fptr] = int'(wbb_alloc_idx);
+        wbb_addr_m[wbb_alloc_idx] = job.victim_addr;
+        wbb_order[wbb_alloc_idx]  = wbb_count;
+        wbb_since[wbb_alloc_idx]  = cycle;
+        wbb_seq[wbb_alloc_idx]    = job.seq;
+        wbb_queue[job.victim_addr].push_back(wbb_count);
+        wbb_count++;
+        job_state = 3;
+        resolved_valid <= 1'b1;
+        resolved_seq   <= job.seq;
+        resolved_last = job.seq;
       end
       3: begin
         if (job.fill_write) begin
@@ -1190,6 +1239,8 @@ module tb_mshr;
     mem_error_count = 0;
     quiet_source    = 1'b0;
     wq_pct          = 80;
+    waits           = 0;
+    slot_internal   = '0;
   endtask
 
   task automatic do_reset();
@@ -1453,6 +1504,38 @@ module tb_mshr;
     end
   endtask
 
+  // Dirty misses, Clean-Invalidate hits and uncached writes beside a full
+  // write-back buffer, some of them in walker slots
+  task automatic test_resv();
+    do_reset();
+    ready_pct  = 90;
+    mark_delay = 4;
+    rd_latency = 20;
+    wr_latency = 300;
+    for (int s = 3; s < POOL_SLOTS; s += 7) begin
+      slot_internal[s] = 1'b1;
+    end
+    unc_addr[42'hB80] = 1'b1;
+    for (int i = 0; i < 3 * int'(WBB_ENTRIES); i++) begin
+      issue(OP_WRITE, 42'hB00 + 42'(i), 8'd0, 1'b1, RSP_OKAY, 1'b1);
+      if (i % 5 == 4) begin
+        issue(OP_CLEAN_INV, 42'hB00 + 42'(i), 8'd0, 1'b0, RSP_OKAY, 1'b1);
+        issue(OP_READ, 42'hB00 + 42'(i), 8'd0, 1'b0, RSP_OKAY, 1'b1);
+      end
+      if (i % 7 == 6) begin
+        issue(OP_WRITE, 42'hB80, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+      end
+    end
+    drain("reservation");
+    if (waits == 0) begin
+      fail("reservation: no decision waited for a write-back entry");
+    end
+    if (wbb_avail != (WBB_W + 1)'(WBB_ENTRIES)) begin
+      fail($sformatf("reservation: %0d entries shown free after the drain", wbb_avail));
+    end
+    $display("reservation: %0d waits", waits);
+  endtask
+
   // Random traffic over a few addresses and two domains
   task automatic test_random(input int count, input int pct);
     op_e   op;
@@ -1495,6 +1578,7 @@ module tb_mshr;
     test_victim_data();
     test_uncached();
     test_errors();
+    test_resv();
     test_random(600, 100);
     test_random(600, 60);
 

@@ -53,8 +53,8 @@ module dbl_repl_tb;
   retire_t                    maint_retire;
   logic                       resolved_valid;
   seq_t                       resolved_seq;
+  logic                       wbb_giveback;
   logic                       wbb_alloc_valid;
-  logic                       wbb_alloc_ready;
   wbb_t                       wbb_alloc_idx;
   addr_t                      wbb_alloc_addr;
   logic                       wbb_alloc_owned;
@@ -130,8 +130,8 @@ module dbl_repl_tb;
       .o_maint_retire   (maint_retire),
       .o_resolved_valid (resolved_valid),
       .o_resolved_seq   (resolved_seq),
+      .o_wbb_giveback   (wbb_giveback),
       .o_wbb_alloc_valid(wbb_alloc_valid),
-      .i_wbb_alloc_ready(wbb_alloc_ready),
       .i_wbb_alloc_idx  (wbb_alloc_idx),
       .o_wbb_alloc_addr (wbb_alloc_addr),
       .o_wbb_alloc_owned(wbb_alloc_owned),
@@ -182,6 +182,7 @@ module dbl_repl_tb;
   typedef struct {
     seq_t        seq;
     int unsigned allocs;
+    bit          clean;
   } exp_resolve_t;
 
   meta_t       model_meta          [    ENTRIES];
@@ -198,6 +199,7 @@ module dbl_repl_tb;
   int unsigned allocs_expected;
   int unsigned allocs_seen;
   int unsigned resolves_seen;
+  int unsigned givebacks_seen;
   int unsigned resolve_lead;
   int unsigned accepted;
   int unsigned releases_sent;
@@ -270,6 +272,7 @@ module dbl_repl_tb;
     exp_resolves.delete();
     allocs_expected = 0;
     allocs_seen = 0;
+    givebacks_seen = 0;
     for (int i = 0; i < WBB_ENTRIES; i++) begin
       stub_wbb_busy[i] = 1'b0;
     end
@@ -307,7 +310,8 @@ module dbl_repl_tb;
           exp_ops.push_back(op);
           loc_used[loc_index(old.rptr)] = 1'b0;
         end
-        exp_resolves.push_back('{seq: command.seq, allocs: allocs_expected});
+        exp_resolves.push_back('{seq: command.seq, allocs: allocs_expected,
+                                 clean: !(old.valid && old.dirty)});
         op             = '{read: 1'b0, loc: command.rptr, wdata: '0, retire: 1'b1};
         op.wdata.valid = 1'b1;
         op.wdata.dom   = command.dom;
@@ -344,7 +348,8 @@ module dbl_repl_tb;
           exp_dcmds.push_back(data);
           writebacks_expected++;
         end
-        exp_resolves.push_back('{seq: command.seq, allocs: allocs_expected});
+        exp_resolves.push_back('{seq: command.seq, allocs: allocs_expected,
+                                 clean: !(old.valid && old.dirty)});
         op = '{read: 1'b0, loc: command.rptr, wdata: '0, retire: 1'b1};
         exp_ops.push_back(op);
         retires_expected++;
@@ -582,8 +587,8 @@ module dbl_repl_tb;
         fail("retire without a maintenance write");
       end
 
-      // WBB allocation
-      if (wbb_alloc_valid && wbb_alloc_ready) begin
+      // WBB allocation, reserved at the decision and never refused
+      if (wbb_alloc_valid) begin
         last_activity = cycle;
         if (exp_allocs.size() == 0) begin
           fail("unexpected WBB allocation");
@@ -610,6 +615,12 @@ module dbl_repl_tb;
 
       // Victim resolution: in command order, after a dirty victim's WBB
       // allocation and ahead of the command's mark
+      if (wbb_giveback) begin
+        givebacks_seen++;
+        if (!resolved_valid) begin
+          fail("reservation given back without a resolution");
+        end
+      end
       if (resolved_valid) begin
         resolves_seen++;
         if (exp_resolves.size() == 0) begin
@@ -620,6 +631,10 @@ module dbl_repl_tb;
           end
           if (allocs_seen < exp_resolves[0].allocs) begin
             fail($sformatf("seq %0d resolved before its WBB allocation", resolved_seq));
+          end
+          if (wbb_giveback != exp_resolves[0].clean) begin
+            fail($sformatf("seq %0d give-back %0b, expected %0b", resolved_seq, wbb_giveback,
+                           exp_resolves[0].clean));
           end
           void'(exp_resolves.pop_front());
         end
@@ -680,12 +695,10 @@ module dbl_repl_tb;
     maint_rdata = read_due ? read_word : tag_t'({$urandom, $urandom, $urandom});
     maint_ready = ($urandom_range(0, 99) < ready_percent) || (ready_percent == 100);
     dcmd_ready = ($urandom_range(0, 99) < ready_percent);
-    wbb_alloc_ready = 1'b0;
     wbb_alloc_idx = wbb_t'($urandom);
     for (int i = WBB_ENTRIES - 1; i >= 0; i--) begin
       if (!stub_wbb_busy[i]) begin
-        wbb_alloc_ready = ($urandom_range(0, 99) < ready_percent);
-        wbb_alloc_idx   = wbb_t'(i);
+        wbb_alloc_idx = wbb_t'(i);
       end
     end
   end
@@ -1314,6 +1327,10 @@ module dbl_repl_tb;
     end
     if (resolves_seen != retires_expected) begin
       fail($sformatf("%0d resolutions, expected %0d", resolves_seen, retires_expected));
+    end
+    if (givebacks_seen == 0 || givebacks_seen >= resolves_seen) begin
+      fail($sformatf("%0d reservations given back of %0d resolutions", givebacks_seen,
+                     resolves_seen));
     end
     $display("engine: %0d commands, %0d releases, %0d evictions, %0d write-backs", accepted,
              releases_sent, evictions_expected, writebacks_expected);

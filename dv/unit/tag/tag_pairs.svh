@@ -544,6 +544,7 @@ function automatic expect_t ref_decide(input pair_state st, input req_t r);
     e.dec_valid = 1'b1;
     e.dec.kind  = r.replay ? DEC_REPLAY_PRIMARY : DEC_ALLOC;
     e.dec.ent   = ent_t'(owner);
+    e.dec.wbb_take = e.dec.install || e.dec.hit || (e.dec.uncached && r.op != OP_READ);
     if (owner >= 0) begin
       st.active[owner] = 1'b1;
       st.addr[owner]   = r.addr;

@@ -79,6 +79,8 @@ module tag_tb;
 
   logic                 alloc_ok;
   ent_t                 alloc_trk;
+  logic [WBB_W:0]       wbb_avail;
+  logic                 wbb_claim;
 
   logic                 dec_valid;
   dec_t                 dec;
@@ -131,6 +133,8 @@ module tag_tb;
     .i_draw_next_locked(draw_next_locked),
     .i_alloc_ok     (alloc_ok),
     .i_alloc_trk    (alloc_trk),
+    .i_wbb_avail    (wbb_avail),
+    .o_wbb_claim    (wbb_claim),
     .o_dec_valid    (dec_valid),
     .o_dec          (dec),
     .o_rcmd_valid   (rcmd_valid),
@@ -235,7 +239,11 @@ module tag_tb;
   int                   stub_trackers = MISS_ENTRIES;
 
   function automatic bit dec_creates(input dec_t d);
-    return d.kind == DEC_ALLOC || d.kind == DEC_REPLAY_PRIMARY;
+    return d.kind inside {DEC_ALLOC, DEC_REPLAY_PRIMARY, DEC_WBB_WAIT, DEC_REPLAY_WBB_WAIT};
+  endfunction
+
+  function automatic bit dec_new_primary(input dec_t d);
+    return d.kind inside {DEC_REPLAY_PRIMARY, DEC_REPLAY_WBB_WAIT};
   endfunction
 
   always @(posedge clk) begin
@@ -249,7 +257,7 @@ module tag_tb;
         gen    = trk_gen[t];
         if (dec_valid && dec_creates(dec) && dec.ent == ent_t'(t)) begin
           active = 1'b1;
-          if (dec.kind == DEC_REPLAY_PRIMARY) gen = gen + 1'b1;
+          if (dec_new_primary(dec)) gen = gen + 1'b1;
         end
         if (active && trk_addr_of(t) == search_addr && !(search_replay && search_trk == ent_t'(t)))
         begin
@@ -265,7 +273,7 @@ module tag_tb;
       trk_addr[dec.ent]   <= dec.addr;
       trk_holds[dec.ent]  <= dec.install || dec.hit;
       trk_hold[dec.ent]   <= dec.fptr;
-      if (dec.kind == DEC_REPLAY_PRIMARY) trk_gen[dec.ent] <= trk_gen[dec.ent] + 1'b1;
+      if (dec_new_primary(dec)) trk_gen[dec.ent] <= trk_gen[dec.ent] + 1'b1;
     end
   end
 
@@ -622,6 +630,7 @@ module tag_tb;
       e.dec_valid = 1'b1;
       e.dec.kind  = r.replay ? DEC_REPLAY_PRIMARY : DEC_ALLOC;
       e.dec.ent   = owner;
+      e.dec.wbb_take = e.dec.install || e.dec.hit || (e.dec.uncached && r.op != OP_READ);
     end else if (r.replay && !e.dec_valid) begin
       e.dec_valid = 1'b1;
       e.dec.kind  = DEC_REPLAY_DONE;
@@ -1327,6 +1336,78 @@ module tag_tb;
     free_trackers();
   endtask
 
+  // Decisions that need a write-back entry while none is free
+  task automatic test_wbb_wait();
+    req_t r;
+    ent_t wait_trk;
+
+    wbb_avail = '0;
+    clear_seen();
+    add_draw(960, 0, 0);
+    r        = make_req(OP_WRITE, 'hB000, 1);
+    wait_trk = ent_t'(lowest_free());
+    offer(r, 20, 21);
+    settle();
+    want(seen_dec.size() == 1, "one wait decision");
+    if (seen_dec.size() == 1) begin
+      want(seen_dec[0].kind == DEC_WBB_WAIT && seen_dec[0].ent == wait_trk
+           && !seen_dec[0].install && !seen_dec[0].uncached && !seen_dec[0].wbb_take,
+           "write miss waits");
+    end
+    want(seen_rcmd.size() == 0 && seen_dcmd.size() == 0 && seen_credit.size() == 0
+         && takes == 0 && seen_events.miss && !seen_events.install, "wait changes nothing");
+    draw_clear();
+
+    put_tag(0, 22, 1, 'hB100, 1, 970);
+    clear_seen();
+    offer(make_req(OP_CLEAN_INV, 'hB100, 1), 22, 23);
+    settle();
+    want(seen_dec.size() == 1 && seen_dec[0].kind == DEC_WBB_WAIT && seen_dec[0].hit,
+         "clean-invalidate hit waits");
+    want(seen_rcmd.size() == 0 && seen_events.hit, "no invalidate while it waits");
+
+    draw_empty = 1'b1;
+    clear_seen();
+    offer(make_req(OP_READ, 'hB200, 1), 24, 25);
+    settle();
+    want(seen_dec.size() == 1 && seen_dec[0].kind == DEC_ALLOC && seen_dec[0].uncached
+         && !seen_dec[0].wbb_take, "read of an empty partition never waits");
+
+    // The replay handed an entry keeps it for an uncached write and returns
+    // it for an uncached read
+    r.replay   = 1'b1;
+    r.ent      = wait_trk;
+    r.gen      = trk_gen[wait_trk];
+    r.wbb_held = 1'b1;
+    clear_seen();
+    offer(r, 20, 21);
+    settle();
+    want(seen_dec.size() == 1 && seen_dec[0].kind == DEC_REPLAY_PRIMARY && seen_dec[0].uncached
+         && !seen_dec[0].wbb_take && !seen_dec[0].wbb_drop, "held replay writes uncached");
+    want(!seen_events.miss, "replay not counted again");
+
+    r.op   = OP_READ;
+    r.full = 1'b0;
+    r.gen  = trk_gen[wait_trk];
+    clear_seen();
+    offer(r, 20, 21);
+    settle();
+    want(seen_dec.size() == 1 && seen_dec[0].kind == DEC_REPLAY_PRIMARY
+         && seen_dec[0].wbb_drop && !seen_dec[0].wbb_take, "held replay returns its entry");
+
+    r.wbb_held = 1'b0;
+    r.op       = OP_WRITE;
+    r.full     = 1'b1;
+    r.gen      = trk_gen[wait_trk];
+    clear_seen();
+    offer(r, 20, 21);
+    settle();
+    want(seen_dec.size() == 1 && seen_dec[0].kind == DEC_REPLAY_WBB_WAIT, "replay waits again");
+    draw_empty = 1'b0;
+    wbb_avail  = (WBB_W + 1)'(WBB_ENTRIES);
+    free_trackers();
+  endtask
+
   // Stalls on output backpressure with maintenance cycles in between
   task automatic test_stalls();
     req_t r0;
@@ -1584,6 +1665,7 @@ module tag_tb;
     dcmd_ready_pct = 100;
     stub_alloc_off = 1'b0;
     stub_lock_on   = 1'b0;
+    wbb_avail      = (WBB_W + 1)'(WBB_ENTRIES);
     trk_holds      = '0;
     ready_manual   = 1'b0;
     seen_events    = '0;
@@ -1602,6 +1684,7 @@ module tag_tb;
     test_busy_claimed();
     test_pend_full();
     test_forwarding();
+    test_wbb_wait();
     test_stalls();
     test_stale();
     test_random(300);
