@@ -469,6 +469,45 @@ The engine pulses ``reloc_attempt`` with each output it takes for a
 relocation and ``reloc_success`` with each move. ``conflict`` is counted when
 a conflict choice or an uncached conflict fires.
 
+4.8 Write-back reservation
+--------------------------
+
+A decision whose outcome can queue a write reserves a WBB entry when it
+fires. These outcomes are an install (a conflict choice included), a
+Clean-Invalidate hit (walker operations included) and a Write or Stash served
+uncached. The check is made before the victim draw and before the conflict
+engine starts. A Read miss of an empty partition never needs an entry, and a
+Read that ends uncached after a conflict or four locked draws takes none.
+
+``i_wbb_avail`` is registered in ``dbl_mshr`` and lags the decision by one
+cycle, so the decision subtracts its own reservation of the previous cycle,
+which is on ``o_dec`` and not yet counted. No other decision can take an entry
+between the check and the fire, because one decision fires at a time. The
+table below gives the rule. ``held`` is ``wbb_held`` of a replay.
+
+============================================  ===============================================
+Case                                          Outcome
+============================================  ===============================================
+Needs an entry, ``held``                      Fires as usual, ``wbb_take = 0``
+Needs none, ``held``, not squashed            Fires as usual, ``wbb_drop = 1``
+Needs an entry, not ``held``, one available   Fires as usual, ``wbb_take = 1``
+Needs an entry, not ``held``, none available  ``DEC_WBB_WAIT`` for a new request,
+                                              ``DEC_REPLAY_WBB_WAIT`` for a replay
+============================================  ===============================================
+
+A wait takes its miss entry as ``DEC_ALLOC`` or ``DEC_REPLAY_PRIMARY`` would,
+with the same forwarding, so a younger request to the address merges behind
+it and a younger replay of the entry is squashed. It installs nothing, takes
+no generator output, issues no ``rcmd`` or ``dcmd``, returns no credit and
+keeps ``seq``. Hits and misses are counted at a request's first decision, so
+a request that waits is counted once. ``a_wbb_wait_quiet`` checks the quiet
+outcome.
+
+Once the conflict engine has started or a draw has been taken, the decision
+no longer waits, and ``o_wbb_claim`` is high until it fires. The miss unit then
+keeps one free entry out of every hand-off, so the install that follows still
+finds its reservation.
+
 5. Replacement and Install Engine
 =================================
 
@@ -549,8 +588,11 @@ Release             Read metadata of ``i_rel_fptr``, write its tag invalid
 Every RC_INSTALL and RC_INVALIDATE is reported once on ``o_resolved_valid``
 with its ``seq`` when its victim is resolved. A clean or invalid victim is
 resolved when its metadata has been read, and a dirty victim when its WBB entry
-is taken, so the victim's address is then in the WBB. Reports leave in command
-order. A command in the read stage is reported there as soon as the command in
+is taken, so the victim's address is then in the WBB. Each of these commands
+holds a reservation from its decision. A clean or invalid victim returns it
+with ``o_wbb_giveback`` in the cycle of its report, and a dirty victim uses
+it for its allocation, which the WBB takes in the cycle it is presented.
+Reports leave in command order. A command in the read stage is reported there as soon as the command in
 the execute stage has been reported, so a clean victim is normally resolved
 while the tag writes of the command ahead of it are still going on.
 
@@ -679,6 +721,7 @@ Module                  Contents
 ``dbl_mshr_cmd``        Data store commands, releases, WBB requests
 ``dbl_mshr_chain``      Waiter chains and replay issue
 ``dbl_mshr_retire``     Entry retirement and the entry free pulse
+``dbl_mshr_resv``       WBB reservation counts, wait lists and hand-off
 ======================  ======================================================
 
 7.2 Search
@@ -798,6 +841,59 @@ and data entry are released before its waiters replay with ``err``, and an
 assertion (``a_err_released``) checks that no entry retires holding a failed
 install.
 
+7.5 Write-back reservations
+---------------------------
+
+``dbl_mshr_resv`` counts the free WBB entries (``free_r``) and the
+reservations outstanding (``resv_r``) and keeps ``resv_r <= free_r``, so an
+allocation made against a reservation always finds a free entry. Any free
+entry serves any reservation, so the replay record needs only a flag. The
+table below gives what moves the counts.
+
+=================================================  ==========  ==========
+Event                                              ``free_r``  ``resv_r``
+=================================================  ==========  ==========
+``dec.wbb_take``                                               +1
+Hand-off to a waiter                                           +1
+WBB allocation (victim or uncached write)          -1          -1
+B handshake                                        +1
+``dec.wbb_drop`` or ``i_wbb_giveback``                         -1
+Uncached write failed by a write-back error                    -1
+=================================================  ==========  ==========
+
+The last row is counted a cycle late, from a registered vector, because
+several entries can fail on one B response. ``o_wbb_avail`` is registered. It
+is ``free_r - resv_r`` after the events of the cycle, and 0 while any
+operation waits or is about to join a list.
+
+A decision of kind ``DEC_WBB_WAIT`` or ``DEC_REPLAY_WBB_WAIT`` puts its miss
+entry in phase ``P_RESV`` and at the tail of one of two lists. Walker
+operations, recognized by ``i_slot_internal[dec.slot]``, have their own list,
+and the other list holds miss entries in decision order. Both are
+``MISS_ENTRIES`` deep. A hand-off is made when a list holds an entry and
+``free_r`` exceeds ``resv_r`` plus the reservation presented in the same cycle
+and ``i_wbb_claim``. It goes to the head of the walker list, or else to the
+head of the miss list. Because the decision sees no entry while anything
+waits, nothing else can take the one handed off. At most one hand-off is made
+per cycle, and none in a cycle in which a partial write's read beat uses the
+link port of the chains.
+
+The handed entry pushes its own slot to the front of its chain, as a partial
+write does after its fill, and starts replaying. Its first replay carries
+``o_replay_wbb``, admission copies it into ``req.wbb_held``, and the decision
+then proceeds with the reservation already made. Requests to the address that
+arrived while it waited stay in its chain and replay after it as in section
+7.4. A held replay is never squashed, because no other replay of the entry
+can be decided ahead of it, and ``a_wbb_held_kept`` checks this.
+
+The assertions of ``dbl_mshr_resv`` cover the counts (``a_resv_bound``,
+``a_free_count``, ``a_alloc_reserved``, ``a_take_room``, ``a_avail_waiting``),
+the lists (``a_list_unique``, ``a_list_count``, ``a_list_room``) and the
+hand-off (``a_handoff_listed``, ``a_walk_first``, ``a_miss_order``).
+``dbl_mshr_step`` checks that a hand-off names an entry in ``P_RESV``
+(``a_handoff_waiting``), and ``dbl_mshr_wbb`` that a reserved allocation is
+never refused (``a_alloc_taken``, ``a_req_granted``).
+
 8. Miss Budget
 ==============
 
@@ -840,14 +936,21 @@ read-out. An uncached read, whose victims are all older, loads its address
 in the cycle after its decision.
 
 The all-dirty stream (``dirty_miss_stream``, seed 1, layout build, full-line
-writes with 60 cycles of write latency) carries 0.167 lines per cycle and
-holds a write-back entry for 72 cycles: 7 from its allocation to the AW
-handshake and 65 from the AW to the B handshake. It keeps 12.0 of the 16
-entries busy on average, and the index stage holds a request that the tag
-stage does not take in 83% of cycles, because the install engine still waits
-for a free WBB entry while it holds the tag pipeline. In ``t3_wbb_wait_bound``
-(seed 1, layout build) the longest wait of a miss for a WBB entry was 260
-cycles, and the median 256.
+writes with 60 cycles of write latency) carries 0.167 lines per cycle against
+the 0.198 of the interface specification. While the buffer is full, a miss
+waits in its miss entry until a B response frees an entry for it. A
+write-back entry is busy for 72 cycles, 7 from its allocation to the AW
+handshake and 65 from the AW to the B handshake, and 12.0 of the 16 entries
+are busy on average. While misses wait, every entry is reserved, so the other
+4.0 are reserved but not yet allocated, which at this rate is 24 cycles from
+the hand-off to the allocation. In that time the replay passes the replay
+register, admission and the index, tag and decision stages, and the install
+engine then reads the victim's metadata and its tag before it allocates. An
+entry is thus held for about 96 cycles, where the specification allows the
+write round trip plus 16 (81 cycles).
+In ``t3_wbb_wait_bound`` (seed 1, layout build) the longest wait of a miss
+for a WBB entry from its decision was 698 cycles against a bound of 767, and
+the median wait 577.
 
 9. Unit Details
 ===============
@@ -1034,7 +1137,8 @@ the new entry, and no new replay is issued until the squashed ones have
 returned. A partial-write primary replays its own slot first, from the head of
 its chain. The link of that slot is written in every cycle in which one of its
 read beats is presented, before the data store takes the beat, so the beat
-handshake does not reach the link array. Waiters replay with ``err`` whenever
+handshake does not reach the link array. A hand-off uses the same link write
+port, so it waits for a cycle without such a beat. Waiters replay with ``err`` whenever
 the primary was answered MEM_ERR, and an installed data entry is released
 before they replay. An uncached write takes a WBB entry only in a cycle
 without an install-engine allocation. An entry counts only victim entries of

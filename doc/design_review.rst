@@ -97,10 +97,12 @@ The table below lists the findings.
      - Relocation or a full write-back buffer holds the shared pipeline and
        delays every partition.
      - high
-     - No change. Relocation holds the tag pipeline while it runs. The effect
-       of a full write-back buffer is listed as a known issue (S4).
-     - ``isolation_with_writes`` for the write-back buffer,
-       ``r11_reloc_isolation`` for relocation
+     - Relocation holds the tag pipeline while it runs. A full write-back
+       buffer no longer holds it, because a request that needs an entry
+       waits in its miss entry (interface specification, section 8.5).
+     - ``isolation_with_writes`` for the write-back buffer (hit p99 62
+       cycles against 8 alone, listed), ``r11_reloc_isolation`` for
+       relocation
    * - R12
      - All-dirty misses are limited to about 0.25 lines per cycle.
      - medium
@@ -137,9 +139,11 @@ The table below lists the findings.
      - A stream of dirty write misses keeps the write-back buffer full and
        stalls the decision stage for every partition.
      - high
-     - Open. Listed as a known issue.
-     - ``isolation_with_writes``: p99 hit latency 332 cycles against 7
-       alone, listed as a known issue
+     - A request that needs a write-back entry reserves it at its decision
+       and waits in its miss entry when none is free, so the decision stage
+       is never held (interface specification, section 8.5).
+     - ``isolation_with_writes``: p99 hit latency 62 cycles against 8
+       alone, still listed as a known issue
    * - S5
      - A tenant that keeps one hot line busy stops the region walker from
        ever starting.
@@ -248,10 +252,8 @@ showed that the park buffer as designed cannot keep a freed tracker busy
 within the budget of design section 8 and that its shared admission gate
 lets one partition's waits delay another partition's hits. That design was
 withdrawn and is not built, so trackers stay charged at admission. The
-write-back reservation was amended as the table gives. It was built but
-fails three write-back buffer tests and ``t3_wbb_wait_bound``, so it is not
-in this release, and a full write-back buffer still holds the decision
-stage. The tests of its findings run against the design as it is.
+write-back reservation was amended as the table gives and is built in this
+release. The tests of its findings run against the design as it is.
 
 The table below lists the findings.
 
@@ -368,8 +370,7 @@ walker operations enter within their partition's weighted turn, and every
 user of a write-back entry is to reserve it at its decision. The changed
 design was reviewed before its RTL by a reviewer who had only the
 requirements and the changed design. The miss entries, the trackers and the
-turns are built. The write-back reservation is not built in this release,
-so a full write-back buffer still holds the decision stage. The table below
+turns are built, and so is the write-back reservation. The table below
 lists the findings.
 
 .. list-table::
@@ -419,11 +420,10 @@ lists the findings.
      - high
      - A waiting walker operation takes the next freed entry ahead of every
        miss entry (interface specification, section 8.5).
-     - ``v4_walk_dirty_stream`` (formal size and 128 KB): passes, with a
-       walk of 13,398 cycles beside the stream against a bound of 15,481 at
-       128 KB. ``a2_walk_wbb_first`` fails at the formal size and is
-       listed, because the reservation that hands a freed entry to the
-       walker first is not built.
+     - ``v4_walk_dirty_stream`` (formal size and 128 KB) and
+       ``a2_walk_wbb_first`` (formal size and 128 KB): pass. The walk
+       beside a full buffer took 566 cycles against a bound of 808 at the
+       formal size and 8,810 against 52,116 at 128 KB.
    * - V5
      - With the buffer full an entry is held from its hand-off through the
        waiting miss's replay, so all-dirty misses run near 0.2 lines per
@@ -432,8 +432,9 @@ lists the findings.
      - The specification states the all-dirty rate as ``WBB_ENTRIES /
        (T_w + 16)``, 0.198 lines per cycle at a write round trip of 65
        cycles (section 10).
-     - ``dirty_miss_stream``: 0.167 lines per cycle, listed, because the
-       reservation is not built and a full buffer holds the decision stage
+     - ``dirty_miss_stream``: 0.167 lines per cycle, listed. An entry is
+       held about 96 cycles from its hand-off to its B response, against
+       the 81 of the specification.
    * - V6
      - The plan said that writes never take a tracker, which contradicts
        the fetch of a partial Write.
