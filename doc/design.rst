@@ -906,8 +906,8 @@ The handed entry pushes its own slot to the front of its chain, as a partial
 write does after its fill, and starts replaying. Its first replay carries
 ``o_replay_wbb``, admission copies it into ``req.wbb_held``, and the decision
 then proceeds with the reservation already made. Requests to the address that
-arrived while it waited stay in its chain and replay after it as in section
-7.4. A held replay is never squashed, because no other replay of the entry
+arrived while it waited stay in its chain and replay after it, as section 7.4
+gives. A held replay is never squashed, because no other replay of the entry
 can be decided ahead of it, and ``a_wbb_held_kept`` checks this.
 
 The assertions of ``dbl_mshr_resv`` cover the counts (``a_resv_bound``,
