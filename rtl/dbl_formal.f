@@ -1,5 +1,8 @@
 +define+DBL_CFG_FORMAL
 rtl/dbl_pkg.sv
+rtl/lib/dbl_macro_pkg.sv
+rtl/lib/dbl_ram_array.sv
+rtl/lib/dbl_ram_hold.sv
 rtl/lib/dbl_ram_sp.sv
 rtl/lib/dbl_ram_2p.sv
 rtl/lib/dbl_fifo.sv

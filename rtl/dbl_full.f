@@ -1,4 +1,7 @@
 rtl/dbl_pkg.sv
+rtl/lib/dbl_macro_pkg.sv
+rtl/lib/dbl_ram_array.sv
+rtl/lib/dbl_ram_hold.sv
 rtl/lib/dbl_ram_sp.sv
 rtl/lib/dbl_ram_2p.sv
 rtl/lib/dbl_fifo.sv
