@@ -1924,8 +1924,35 @@ function bit empty_batch(int round, ref_dom_t dom, ref_dom_t other, ref_addr_t x
   // Four trackers at the formal size: a fifth request would wait for a credit,
   // and admission could then reorder the two partitions' installs
   if (TRACKERS > 4) q.push_back(mk(REF_WRITE, fresh_addr(other), other, rand_line()));
-  return !batch_may_lock(q, 1);
+  return !batch_may_lock(q, 1) && full_write_stable(q);
 endfunction
+
+// A full-line Write M holds its entry only until its data is written, which
+// can come before or after a later miss of the batch is decided. Its entry is
+// then a conflict candidate of that miss or not (section 5.7), so the later
+// predictions must be the same both ways.
+function bit full_write_stable(ref_req q[$]);
+  ref_model freed;
+  ref_model held;
+  ref_pred pm;
+  ref_pred pf;
+  ref_pred ph;
+  if (q[0].op != REF_WRITE || !q[0].full_line()) return 1;
+  freed = new model;
+  pm = freed.predict(q[0]);
+  if (!pm.install) return 1;
+  held = new freed;
+  held.hold_entry(pm.entry, 1);
+  for (int k = 1; k < q.size(); k++) begin
+    pf = freed.predict(q[k]);
+    ph = held.predict(q[k]);
+    if (pf.install != ph.install || pf.uncached != ph.uncached || pf.entry != ph.entry ||
+        pf.conflict != ph.conflict || pf.outputs != ph.outputs)
+      return 0;
+  end
+  return 1;
+endfunction
+
 
 function bit in_sets(ref_req r, int s0, int s1);
   return model.set_index(0, r.dom, r.addr) == s0 && model.set_index(1, r.dom, r.addr) == s1;
