@@ -750,6 +750,14 @@ endtask
 // Domain moved between partitions with requests queued
 // -----------------------------------------------------------------------------
 
+// A maximum of one tracker still lets a partition hold
+// 1 + MISS_ENTRIES - TRACKERS miss entries. The queued requests must all be
+// accepted before the domain moves, so they fit in the pool beside the reads
+// (4 at the formal size).
+localparam int MOVE_BLOCKERS = 1 + SPEC_MISS_ENTRIES - TRACKERS;
+localparam int MOVE_POOL_ROOM = POOL_SLOTS - WALK_SLOTS - MOVE_BLOCKERS;
+localparam int MOVE_QUEUED = (MOVE_POOL_ROOM < 10) ? MOVE_POOL_ROOM : 10;
+
 function ref_req move_request(ref_addr_t addrs[$]);
   ref_addr_t a;
   a = addrs[$urandom_range(addrs.size() - 1)];
@@ -811,9 +819,15 @@ task test_domain_move();
       addrs.push_back(rand_addr());
       owner[addrs[i]] = 8'd1;
     end
-    send(mk(REF_READ, rand_addr(), 8'd1));
+
+    // Reads of other lines take every miss entry the partition may hold and
+    // wait for its one tracker, and the requests behind them stay queued
+    // until the domain moves
+    for (int i = 0; i < MOVE_BLOCKERS; i++) begin
+      send(mk(REF_READ, rand_addr(), 8'd1));
+    end
     prior.delete();
-    for (int i = 0; i < 10; i++) begin
+    for (int i = 0; i < MOVE_QUEUED; i++) begin
       r = move_request(addrs);
       prior.push_back(r);
       send(r);
@@ -1952,7 +1966,6 @@ function bit full_write_stable(ref_req q[$]);
   end
   return 1;
 endfunction
-
 
 function bit in_sets(ref_req r, int s0, int s1);
   return model.set_index(0, r.dom, r.addr) == s0 && model.set_index(1, r.dom, r.addr) == s1;
