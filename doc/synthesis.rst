@@ -538,7 +538,7 @@ Single     4 x 55       220        flops                                formal
 
 Both testbenches pass in both simulators (``make test``, seed 1). In the
 second simulator the single-port testbench checked 34,891 read words and the
-other 50,729. The tests failed on a wrapper changed to pass the macro output
+other 50,713. The tests failed on a wrapper changed to pass the macro output
 without its read hold, and on a macro model changed to invert its read data.
 
 The views leave the word undefined when one edge reads and writes the same

@@ -1,4 +1,5 @@
 // Wrapper macro path with the macro models
 +define+SYNTHESIS
 -f dv/macros/dbl_macros.f
-dv/unit/ram_2p/dbl_ram_2p_bench.sv
++incdir+dv/unit
+dv/unit/dbl_ram_bench.sv

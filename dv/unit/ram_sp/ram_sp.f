@@ -1,4 +1,5 @@
 // Wrapper macro path with the macro models
 +define+SYNTHESIS
 -f dv/macros/dbl_macros.f
-dv/unit/ram_sp/dbl_ram_sp_bench.sv
++incdir+dv/unit
+dv/unit/dbl_ram_bench.sv

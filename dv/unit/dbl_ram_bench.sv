@@ -1,15 +1,16 @@
 // =============================================================================
-// dbl_ram_2p_bench.sv
-// Random traffic and reference for one one-read one-write RAM
+// dbl_ram_bench.sv
+// Random traffic and reference for one RAM wrapper
 // =============================================================================
 
 `timescale 1ns / 1ps
 
-module dbl_ram_2p_bench #(
-  parameter int unsigned DEPTH = 64,
-  parameter int unsigned WIDTH = 64,
-  parameter int unsigned MIXED = 4000,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+module dbl_ram_bench #(
+  parameter bit          TWO_PORT = 1'b1,
+  parameter int unsigned DEPTH    = 64,
+  parameter int unsigned WIDTH    = 64,
+  parameter int unsigned MIXED    = 4000,
+  localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic        i_clk,
   output logic        o_done,
@@ -31,18 +32,38 @@ module dbl_ram_2p_bench #(
   int unsigned       recent   [$];
   int unsigned       collisions;
 
-  dbl_ram_2p #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
-  ) u_dut (
-    .i_clk    (i_clk),
-    .i_wr_en  (wr_en),
-    .i_wr_addr(wr_addr),
-    .i_wr_data(wr_data),
-    .i_rd_en  (rd_en),
-    .i_rd_addr(rd_addr),
-    .o_rd_data(rd_data)
-  );
+  // ---------------------------------------------------------------------------
+  // Wrapper
+  // ---------------------------------------------------------------------------
+
+  // The single-port wrapper sees one access a cycle, so the stimulus never
+  // reads and writes it together.
+  if (TWO_PORT) begin : g_2p
+    dbl_ram_2p #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+    ) u_dut (
+      .i_clk    (i_clk),
+      .i_wr_en  (wr_en),
+      .i_wr_addr(wr_addr),
+      .i_wr_data(wr_data),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(rd_data)
+    );
+  end else begin : g_sp
+    dbl_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+    ) u_dut (
+      .i_clk  (i_clk),
+      .i_en   (wr_en || rd_en),
+      .i_we   (wr_en),
+      .i_addr (wr_en ? wr_addr : rd_addr),
+      .i_wdata(wr_data),
+      .o_rdata(rd_data)
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Stimulus
@@ -85,6 +106,7 @@ module dbl_ram_2p_bench #(
   initial begin
     int unsigned write_address;
     int unsigned read_address;
+    bit          enable;
     bit          write;
     bit          read;
 
@@ -99,12 +121,21 @@ module dbl_ram_2p_bench #(
     // Every word written, then mixed traffic, then every word read
     for (int unsigned word = 0; word < DEPTH; word++) drive(1'b1, word, 1'b0, 0);
     for (int unsigned op = 0; op < MIXED; op++) begin
-      write_address = pick_addr();
-      read_address  = pick_addr();
-      write         = $urandom_range(9) < 6;
-      read          = $urandom_range(9) < 6;
-      if (!COLLIDE && write && read && read_address == write_address) begin
-        read_address = (read_address + 1) % DEPTH;
+      if (TWO_PORT) begin
+        write_address = pick_addr();
+        read_address  = pick_addr();
+        write         = $urandom_range(9) < 6;
+        read          = $urandom_range(9) < 6;
+        if (!COLLIDE && write && read && read_address == write_address) begin
+          read_address = (read_address + 1) % DEPTH;
+        end
+      end else begin
+        enable        = $urandom_range(9) < 7;
+        write         = $urandom_range(1) == 1;
+        write_address = pick_addr();
+        read_address  = write_address;
+        read          = enable && !write;
+        write         = enable && write;
       end
       drive(write, write_address, read, read_address);
     end
