@@ -3,8 +3,36 @@
 // Vectors, key loading and lookup stream of dbl_idx
 // =============================================================================
 
-// Included in the module scope of a unit testbench, after clk, rst_n, cycle,
-// fail(), LATENCY, REQ_W and the dbl_idx lookup and key signals (idx_*, key_*).
+// Included in the module scope of a unit testbench, after NAME, TIMEOUT, clk,
+// rst_n, cycle, LATENCY, REQ_W and the dbl_idx lookup and key signals (idx_*,
+// key_*).
+
+// -----------------------------------------------------------------------------
+// Errors and verdict
+// -----------------------------------------------------------------------------
+
+int errors;
+
+task automatic fail(input string message);
+  $display("ERROR %s: %s (cycle %0d)", NAME, message, cycle);
+  errors++;
+endtask
+
+task automatic finish_test(input bit passed);
+  if (passed) begin
+    $display("PASS %s", NAME);
+    $finish;
+  end else begin
+    $display("FAIL %s", NAME);
+    $fatal(1, "%s failed", NAME);
+  end
+endtask
+
+initial begin
+  #(10 * TIMEOUT);
+  $display("FAIL %s", NAME);
+  $fatal(1, "%s timed out", NAME);
+end
 
 // -----------------------------------------------------------------------------
 // Vectors
@@ -222,4 +250,18 @@ task automatic drain_index();
   if (sent_req.size() != 0) begin
     fail("lookups did not drain");
   end
+endtask
+
+// Back to back with the latency checked, then with random input gaps and
+// output stalls
+task automatic run_lookups();
+  drive_index(1'b0);
+  drain_index();
+
+  check_latency = 1'b0;
+  stall_enable  = 1'b1;
+  repeat (3) begin
+    drive_index(1'b1);
+  end
+  drain_index();
 endtask

@@ -125,13 +125,6 @@ module dbl_idx_tb;
       .o_events            (events)
   );
 
-  int errors;
-
-  task automatic fail(input string message);
-    $display("ERROR %s: %s (cycle %0d)", NAME, message, cycle);
-    errors++;
-  endtask
-
   function automatic int unsigned state();
     return int'(u_idx.u_refresh.state_r);
   endfunction
@@ -742,18 +735,7 @@ module dbl_idx_tb;
 
     if (errors == 0) begin
       bring_up(1'b0);
-
-      // Lookups back to back, latency checked
-      drive_index(1'b0);
-      drain_index();
-
-      // Gaps and output stalls
-      check_latency = 1'b0;
-      stall_enable  = 1'b1;
-      repeat (3) begin
-        drive_index(1'b1);
-      end
-      drain_index();
+      run_lookups();
 
       // Relocations beside lookups and stalls
       reloc_rate   = 30;
@@ -802,20 +784,8 @@ module dbl_idx_tb;
     $display(
         "%s: %0d index records, %0d relocations, %0d refreshes, %0d resets checked, %0d errors",
         NAME, index_checks, reloc_checks, swaps, resets_checked, errors);
-    if (errors == 0 && index_checks >= 8 * MIN_INDEX && reloc_checks >= 20 && resets_checked == 10)
-    begin
-      $display("PASS %s", NAME);
-      $finish;
-    end else begin
-      $display("FAIL %s", NAME);
-      $fatal(1, "%s failed", NAME);
-    end
-  end
-
-  initial begin
-    #(10 * TIMEOUT);
-    $display("FAIL %s", NAME);
-    $fatal(1, "%s timed out", NAME);
+    finish_test(errors == 0 && index_checks >= 8 * MIN_INDEX && reloc_checks >= 20 &&
+                resets_checked == 10);
   end
 
 endmodule

@@ -124,13 +124,7 @@ module dbl_perm_tb;
   // Shared vectors, keys and lookup stream
   // ---------------------------------------------------------------------------
 
-  int errors;
   int perm_checks;
-
-  task automatic fail(input string message);
-    $display("ERROR %s: %s (cycle %0d)", NAME, message, cycle);
-    errors++;
-  endtask
 
   `include "dbl_idx_driver.svh"
 
@@ -258,35 +252,12 @@ module dbl_perm_tb;
     if (errors == 0) begin
       run_perm();
       run_keys();
-
-      // Back to back without stalls, latency checked
-      drive_index(1'b0);
-      drain_index();
-
-      // Random input gaps and output stalls
-      check_latency = 1'b0;
-      stall_enable  = 1'b1;
-      repeat (3) begin
-        drive_index(1'b1);
-      end
-      drain_index();
+      run_lookups();
     end
 
     $display("%s: %0d permutation vectors, %0d index records checked, %0d errors", NAME,
              perm_checks, index_checks, errors);
-    if (errors == 0 && perm_checks >= MIN_PERM && index_checks >= 4 * MIN_INDEX) begin
-      $display("PASS %s", NAME);
-      $finish;
-    end else begin
-      $display("FAIL %s", NAME);
-      $fatal(1, "%s failed", NAME);
-    end
-  end
-
-  initial begin
-    #(10 * TIMEOUT);
-    $display("FAIL %s", NAME);
-    $fatal(1, "%s timed out", NAME);
+    finish_test(errors == 0 && perm_checks >= MIN_PERM && index_checks >= 4 * MIN_INDEX);
   end
 
 endmodule
