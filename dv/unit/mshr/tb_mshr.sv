@@ -1200,6 +1200,16 @@ module tb_mshr;
     rst_n = 1'b1;
   endtask
 
+  // Reset, then the knobs of the test
+  task automatic start_test(input int ready, input int mark, input int read_latency,
+                            input int write_latency);
+    do_reset();
+    ready_pct  = ready;
+    mark_delay = mark;
+    rd_latency = read_latency;
+    wr_latency = write_latency;
+  endtask
+
   task automatic drain(input string name);
     int start;
     start = cycle;
@@ -1236,11 +1246,7 @@ module tb_mshr;
 
   // Merge and in-order replay: one primary read and waiters of all opcodes
   task automatic test_merge();
-    do_reset();
-    ready_pct  = 100;
-    mark_delay = 4;
-    rd_latency = 40;
-    wr_latency = 20;
+    start_test(100, 4, 40, 20);
     issue(OP_READ, 42'h100, 8'd0, 1'b0, RSP_OKAY, 1'b1);
     issue(OP_READ, 42'h100, 8'd0, 1'b0, RSP_OKAY, 1'b1);
     issue(OP_WRITE, 42'h100, 8'd0, 1'b0, RSP_OKAY, 1'b1);
@@ -1258,11 +1264,7 @@ module tb_mshr;
   // A read without waiters returns its credit in the cycle after its last
   // beat, and a read with a waiter keeps its tracker until the replay
   task automatic test_read_retire();
-    do_reset();
-    ready_pct  = 100;
-    mark_delay = 2;
-    rd_latency = 20;
-    wr_latency = 20;
+    start_test(100, 2, 20, 20);
     unc_addr[42'h903] = 1'b1;
     for (int i = 0; i < 8; i++) begin
       issue(OP_READ, 42'h900 + 42'(i), 8'd0, 1'b0, RSP_OKAY, 1'b1);
@@ -1288,11 +1290,7 @@ module tb_mshr;
 
   // Squash: a waiter of another domain misses and becomes the primary
   task automatic test_squash();
-    do_reset();
-    ready_pct  = 100;
-    mark_delay = 2;
-    rd_latency = 30;
-    wr_latency = 20;
+    start_test(100, 2, 30, 20);
     issue(OP_READ, 42'h200, 8'd0, 1'b0, RSP_OKAY, 1'b1);
     issue(OP_READ, 42'h200, 8'd1, 1'b0, RSP_OKAY, 1'b1);
     issue(OP_READ, 42'h200, 8'd1, 1'b0, RSP_OKAY, 1'b1);
@@ -1307,11 +1305,7 @@ module tb_mshr;
 
   // New requests meet a tracker at every spacing around its retirement
   task automatic test_retire();
-    do_reset();
-    ready_pct  = 100;
-    mark_delay = 0;
-    rd_latency = 0;
-    wr_latency = 0;
+    start_test(100, 0, 0, 0);
     for (int gap = 0; gap < 24; gap++) begin
       issue(OP_READ, 42'h800 + 42'(gap), 8'd0, 1'b0, RSP_OKAY, 1'b1);
       wait_cycles(gap);
@@ -1326,11 +1320,7 @@ module tb_mshr;
 
   // Reads wait for marks and for a write-back of their address
   task automatic test_wbb_wait();
-    do_reset();
-    ready_pct  = 90;
-    mark_delay = 30;
-    rd_latency = 10;
-    wr_latency = 80;
+    start_test(90, 30, 10, 80);
     for (int i = 0; i < CACHE_ENTRIES; i++) begin
       issue(OP_WRITE, 42'h300 + 42'(i), 8'd0, 1'b1, RSP_OKAY, 1'b1);
     end
@@ -1348,11 +1338,7 @@ module tb_mshr;
 
   // Fills of entries with dirty victims, victim data slow and memory fast
   task automatic test_victim_data();
-    do_reset();
-    ready_pct  = 100;
-    mark_delay = 0;
-    rd_latency = 0;
-    wr_latency = 10;
+    start_test(100, 0, 0, 10);
     for (int i = 0; i < CACHE_ENTRIES; i++) begin
       issue(OP_WRITE, 42'hA00 + 42'(i), 8'd0, 1'b1, RSP_OKAY, 1'b1);
     end
@@ -1366,11 +1352,7 @@ module tb_mshr;
 
   // Uncached writes of one address keep their order in memory
   task automatic test_uncached();
-    do_reset();
-    ready_pct  = 80;
-    mark_delay = 3;
-    rd_latency = 20;
-    wr_latency = 60;
+    start_test(80, 3, 20, 60);
     unc_addr[42'h500] = 1'b1;
     unc_addr[42'h501] = 1'b1;
     for (int i = 0; i < 6; i++) begin
@@ -1388,11 +1370,7 @@ module tb_mshr;
   // Read errors, write-back errors and uncached write errors
   task automatic test_errors();
     int released;
-    do_reset();
-    ready_pct  = 100;
-    mark_delay = 2;
-    rd_latency = 20;
-    wr_latency = 40;
+    start_test(100, 2, 20, 40);
 
     // Read error on an installing read with waiters
     rd_err_addr[42'h600] = 1'b1;
@@ -1458,11 +1436,7 @@ module tb_mshr;
     op_e   op;
     addr_t addr;
     dom_t  dom;
-    do_reset();
-    ready_pct  = pct;
-    mark_delay = 12;
-    rd_latency = 30;
-    wr_latency = 30;
+    start_test(pct, 12, 30, 30);
     unc_addr[42'h700] = 1'b1;
     for (int i = 0; i < count; i++) begin
       op   = op_e'($urandom % 4);
