@@ -754,9 +754,9 @@ endtask
 // 1 + MISS_ENTRIES - TRACKERS miss entries. The queued requests must all be
 // accepted before the domain moves, so they fit in the pool beside the reads
 // (4 at the formal size).
-localparam int MOVE_BLOCKERS = 1 + SPEC_MISS_ENTRIES - TRACKERS;
+localparam int MOVE_BLOCKERS  = 1 + SPEC_MISS_ENTRIES - TRACKERS;
 localparam int MOVE_POOL_ROOM = POOL_SLOTS - WALK_SLOTS - MOVE_BLOCKERS;
-localparam int MOVE_QUEUED = (MOVE_POOL_ROOM < 10) ? MOVE_POOL_ROOM : 10;
+localparam int MOVE_QUEUED    = (MOVE_POOL_ROOM < 10) ? MOVE_POOL_ROOM : 10;
 
 function ref_req move_request(ref_addr_t addrs[$]);
   ref_addr_t a;
