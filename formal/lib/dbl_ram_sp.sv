@@ -16,8 +16,8 @@ module dbl_ram_sp #(
   output logic [WIDTH-1:0]  o_rdata
 );
 
-  // The block keeps the name of the behavioral model, so hierarchical
-  // references into mem_r hold in simulation and in the proofs alike.
+  // The slice harness reads the tag words through g_array.mem_r, so the
+  // block name must stay.
   if (1) begin : g_array
     logic [WIDTH-1:0] mem_r [DEPTH];
     logic [WIDTH-1:0] rdata_r;
