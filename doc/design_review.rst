@@ -214,11 +214,13 @@ The table below lists the findings.
        one to younger misses, so its wait has no bound while memory keeps
        answering.
      - high
-     - Planned with trackers charged at the decision, not built. A miss now
-       waits for a tracker credit in its own partition queue, and installs
-       take write-back entries in decision order in the install engine.
-     - ``t3_wbb_wait_bound``: passes, longest wait 255 cycles against a
-       bound of 308
+     - A miss waits for a tracker credit in its own partition queue. A
+       request that finds no write-back entry waits in its miss entry, and
+       a freed entry goes to a waiting walker operation first and otherwise
+       to the waiting request decided first (interface specification,
+       section 8.5).
+     - ``t3_wbb_wait_bound``: passes, longest wait 698 cycles from the
+       decision against a bound of 767
    * - T4
      - Requests waiting to retry keep their response room, so a partition
        that sends only hits waits for room held by other partitions.
