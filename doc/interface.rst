@@ -636,8 +636,9 @@ Address     Name                      Access  Description
 
 Counters are 32 bits, wrap at 2^32 and reset to zero. A request is counted
 once, at its first decision, as a hit or a miss. A request that waits behind
-an older miss to its address counts as a miss, and its later replay is not
-counted again. A malformed request counts in neither, and ``CNT_STASHES``
+an older request to its address, a miss or a request waiting for a write-back
+entry (section 8.5), counts as a miss, and its later replay is not counted
+again. A malformed request counts in neither, and ``CNT_STASHES``
 counts well-formed Stash requests only. ``CNT_INSTALLS``, ``CNT_UNCACHED`` and
 ``CNT_CONFLICTS`` count every install, uncached service and conflict, including
 those of a waiter that misses on replay. ``CNT_CONFLICTS`` is cleared by a key
@@ -822,11 +823,14 @@ A request that waits for an entry, with ``N`` walker operations and requests
 decided before it also waiting, gets an entry within
 ``(1 + floor(N / WBB_ENTRIES)) * (T_w + 16)`` cycles of its decision, where
 ``T_w`` is the write round trip of section 10, provided memory answers every
-write. ``N`` is below ``MISS_ENTRIES + 4``.
+write. ``N`` is below ``MISS_ENTRIES + 4``. The hand-off itself is not seen
+at the ports, and the request's replay is granted admission at most five
+cycles after it (section 10).
 
-The reservation is not built in this release. A decision that needs an
-entry while none is free holds the decision stage until one frees, and the
-known issues of the README give the figures that this affects.
+A Read miss of a partition without regions needs no entry and never waits.
+Once a decision has started a relocation, a conflict choice or a victim draw
+it no longer waits, and the slice keeps one free entry back from hand-offs
+for it. A Read that ends uncached after its draws reserves no entry.
 
 9. Errors
 =========
