@@ -1,5 +1,8 @@
 +define+DBL_CFG_FORMAL
 rtl/dbl_pkg.sv
+rtl/lib/dbl_macro_pkg.sv
+rtl/lib/dbl_ram_array.sv
+rtl/lib/dbl_ram_hold.sv
 rtl/lib/dbl_ram_sp.sv
 rtl/lib/dbl_ram_2p.sv
 rtl/lib/dbl_fifo.sv
@@ -31,6 +34,7 @@ rtl/dbl_mshr_retire.sv
 rtl/dbl_mshr_step.sv
 rtl/dbl_mshr_ent.sv
 rtl/dbl_mshr_wbb.sv
+rtl/dbl_mshr_resv.sv
 rtl/dbl_mshr.sv
 rtl/dbl_data_rsp.sv
 rtl/dbl_data.sv
