@@ -588,28 +588,26 @@ step 12 on (``skip``).
 5.1 CI set
 ----------
 
-The CI set was last run one run at a time (``make -j1 formal``) on this
-harness with the reservation RTL merged, under a one-minute load of about 9
-to 14 on the shared 8-thread machine. The table below gives the lines of
-that run, and ``bound_tag`` is the line of its rerun after the harness took
-the reservation wait of a replay (section 3.1). The times are wall-clock
-times and include the model build, which is most of the time of a run on
-``abc`` up to depth 28. The runs took 726 s in all.
+The CI set was last run one run at a time (``make -k -j1 formal``) on this
+RTL and harness, under a one-minute load of about 9 to 14 on the shared
+8-thread machine. The whole target took 652 s, and the table below gives
+its lines. The times are wall-clock times and include the model build,
+which is most of the time of a run on ``abc`` up to depth 28.
 
 ===================  ====================================  =====
 Run                  Result                                Time
 ===================  ====================================  =====
-``bound_tag``        Proved                                12 s
-``draw_formal``      Proved                                27 s
-``draw_layout``      Proved                                34 s
-``draw_full``        Proved                                37 s
-``part_cut_induct``  Proved                                108 s
-``quota_counts``     Proved                                155 s
-``quota_starve``     Proved                                24 s
-``wbb_order``        Proved                                66 s
-``wbb_counts``       Proved                                2 s
-``wbb_bmc``          Bounded, depth 20, no counterexample  4 s
-``formal_safety``    Bounded, depth 28, no counterexample  257 s
+``bound_tag``        Proved                                10 s
+``draw_formal``      Proved                                47 s
+``draw_layout``      Proved                                30 s
+``draw_full``        Proved                                31 s
+``part_cut_induct``  Proved                                77 s
+``quota_counts``     Proved                                144 s
+``quota_starve``     Proved                                26 s
+``wbb_order``        Proved                                77 s
+``wbb_counts``       Proved                                3 s
+``wbb_bmc``          Bounded, depth 20, no counterexample  3 s
+``formal_safety``    Bounded, depth 28, no counterexample  201 s
 ===================  ====================================  =====
 
 With every run side by side (``make -j8``, as CI runs it) the target takes
@@ -953,14 +951,14 @@ entry, and the next decision claims it. That claim runs its draws for 8
 cycles, both entries then write the same address, so the second write waits
 for the first, and a walker operation decided later is served first. The
 waiter gets its entry 26 cycles after its decision, against a bound of 24
-with ``ROUND_TRIP`` = 8 and N = 1. A copy of the harness with its own
-address for each entry had no counterexample through step 28, and step 29,
-at which the run above fails, did not finish in 6 minutes. The bound of the
-interface specification counts no operation decided later, so the failure
-shows that the bound does not cover a walker operation decided after the
-request, or a decision that takes the spare entry in the cycle the request
-waits. No run checked a waiter with more than one operation ahead, because
-its bound lies beyond depth 30.
+with ``ROUND_TRIP`` = 8 and N = 1. Two copies of the harness narrow it down.
+With no walker slot, ``bound`` finds no counterexample to depth 30 (47 s).
+With its own address for each entry, it finds none through step 28, and
+step 29, at which the run above fails, did not finish in 6 minutes. The
+bound of the interface specification counts no operation decided later, so
+it does not cover a walker operation decided after the request. No run
+checked a waiter with more than one operation ahead, because its bound lies
+beyond depth 30.
 
 6. Simulation Versions
 ======================
@@ -1044,12 +1042,15 @@ after a bind from below or above the binding partition's minimum, and
 ``quota_bmc`` finds no counterexample to depth 14 (section 5.5).
 
 The wait bound of the write-back reservation fails on the reservation RTL
-(section 5.7). A miss entry that waits can lose the spare entry to a decision
-made a cycle after its own, because the count shown to the decision does not
-yet hold the new waiter, and a walker operation decided later is served ahead
-of it. The bound of the interface specification, section 8.5, counts neither.
-Either the count must be forced to 0 in the cycle a wait reaches the unit,
-or the bound must count these operations. The harness also shows a claim to
+(section 5.7). A walker operation decided after a waiting miss entry is
+served ahead of it, as the interface specification, section 8.5, requires,
+but the bound of that section counts only the operations decided before the
+request. The same trace shows a miss entry losing the spare entry to a
+decision made a cycle after its own, because the count shown to the decision
+does not yet hold the new waiter. Without walker operations no run to depth
+30 exceeded the bound, so the bound must count the walker operations that
+can still arrive, or the walker operations must be limited while a request
+waits. The harness also shows a claim to
 the unit from the cycle in which the decision checks the count. A hand-off
 that sees the claim a cycle later can take the entry the decision counted
 on. An induction step of ``counts`` failed that way while the harness showed
@@ -1084,8 +1085,6 @@ The following was not run or not proved:
   and was checked only to depth 30, which covers a waiter with at most one
   operation ahead (section 5.7). Its harness does not include the decision
   stage, admission or the replay path, whose timing it assumes.
-* The write-back harness was run on the reservation RTL of its own branch,
-  before that RTL reached the main line.
 * The store invariants of section 5.2 were carried over to the miss entries
   and to the paired maintenance cycle, in which ``pair_r`` of the install
   engine holds the tag writes of a second command and the tag stage retires
