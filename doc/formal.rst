@@ -1038,8 +1038,8 @@ with a minimum and maximum of 1 whose tracker had just been freed was
 refused while reads of other partitions bound in every cycle, because after
 a bind the unit used the flags computed for a bind of the partition itself.
 The unit now registers flags for the binding partition and for the others
-after a bind from below or above the binding partition's minimum, and
-``quota_bmc`` finds no counterexample to depth 14 (section 5.5).
+after a bind from below or above the binding partition's minimum, and the
+wait property is proved on it (section 5.5).
 
 The wait bound of the write-back reservation fails on the reservation RTL
 (section 5.7). A walker operation decided after a waiting miss entry is
@@ -1050,10 +1050,11 @@ decision made a cycle after its own, because the count shown to the decision
 does not yet hold the new waiter. Without walker operations no run to depth
 30 exceeded the bound, so the bound must count the walker operations that
 can still arrive, or the walker operations must be limited while a request
-waits. The harness also shows a claim to
-the unit from the cycle in which the decision checks the count. A hand-off
-that sees the claim a cycle later can take the entry the decision counted
-on. An induction step of ``counts`` failed that way while the harness showed
+waits.
+
+The write-back harness shows a claim to the unit from the cycle in which the
+decision checks the count. A hand-off that sees the claim a cycle later can
+take the entry the decision counted on. An induction step of ``counts`` failed that way while the harness showed
 the claim a cycle late, and no trace from reset was made of it. The timing
 of the claim signal in the decision stage was not checked against this.
 
