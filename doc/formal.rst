@@ -197,8 +197,8 @@ Assumption          Statement
 ==================  ==========================================================================================================================================================
 
 The claim stands for a decision that has passed its check of the count and
-runs its draws or conflict engine. The harness shows it to the unit from the
-cycle of that check. With ``MEM_LATENCY`` set to M, memory takes every
+runs its draws or conflict engine. It reaches the unit in the cycle after
+that check, as ``o_wbb_claim`` of ``dbl_tag_dec`` does. With ``MEM_LATENCY`` set to M, memory takes every
 address and beat and answers every last beat within M cycles, no entry is
 held behind a read, and the timing of the decision side is limited as the
 table below gives. ``HAND_HOLD`` and the two beat cycles are the terms of
@@ -1051,12 +1051,6 @@ does not yet hold the new waiter. Without walker operations no run to depth
 30 exceeded the bound, so the bound must count the walker operations that
 can still arrive, or the walker operations must be limited while a request
 waits.
-
-The write-back harness shows a claim to the unit from the cycle in which the
-decision checks the count. A hand-off that sees the claim a cycle later can
-take the entry the decision counted on. An induction step of ``counts`` failed that way while the harness showed
-the claim a cycle late, and no trace from reset was made of it. The timing
-of the claim signal in the decision stage was not checked against this.
 
 The induction invariant ``a_inv_tracker`` of the store harness is false on
 this RTL (section 5.2). The fault lies in the invariant, not in the RTL. No

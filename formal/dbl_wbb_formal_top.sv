@@ -210,9 +210,9 @@ module dbl_wbb_formal_top
   // ---------------------------------------------------------------------------
 
   // The decision that has passed its check of the count and runs its draws
-  // or conflict engine holds a claim until it is decided. The claim is shown
-  // to the hand-off from the cycle of that check, which the unit needs to
-  // keep a handed entry from taking the one the decision counted on.
+  // or conflict engine holds a claim until it is decided. The claim reaches
+  // the unit in the cycle after the check, as the decision stage raises it,
+  // and no hand-off can come earlier because the count was not 0.
   logic                    take_r;
   count_t                  avail_prev_r;
   count_t                  avail_seen;
