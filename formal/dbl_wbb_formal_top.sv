@@ -384,15 +384,15 @@ module dbl_wbb_formal_top
       w_wait_r    <= '0;
       claim_age_r <= '0;
       for (int w = 0; w < WBB_ENTRIES; w++) begin
-        b_wait_r[w]   <= '0;
-        fill_age_r[w] <= '0;
+        b_wait_r[w]    <= '0;
+        fill_age_r[w]  <= '0;
         resv_left_r[w] <= '1;
-        trip_r[w]     <= '0;
+        trip_r[w]      <= '0;
       end
     end else begin
-      aw_wait_r <= (awvalid && !i_awready) ? aw_wait_r + 1'b1 : '0;
+      aw_wait_r   <= (awvalid && !i_awready) ? aw_wait_r + 1'b1 : '0;
+      w_wait_r    <= (wvalid && !i_wready) ? w_wait_r + 1'b1 : '0;
       claim_age_r <= (claim && !i_dec_valid) ? claim_age_r + 1'b1 : '0;
-      w_wait_r  <= (wvalid && !i_wready) ? w_wait_r + 1'b1 : '0;
       for (int w = 0; w < WBB_ENTRIES; w++) begin
         b_wait_r[w]   <= b_pend_nxt[w] ? b_wait_r[w] + 1'b1 : '0;
         fill_age_r[w] <= (u_wbb.busy_r[w] && !(&u_wbb.filled_r[w])) ? fill_age_r[w] + 1'b1 : '0;
