@@ -926,7 +926,7 @@ Task        Result                                                              
 ``counts``  Proved, all other assertions but the memory model and the bound, with ``a_lists`` assumed  smtbmc yices  2 to 4 s
 ``bmc``     Bounded, depth 20, no counterexample in ``a_w_after_aw`` and ``a_b_pend``                  abc bmc3      4 s
 ``reach``   Every cover reached, at steps 3, 4 and 6                                                   smtbmc yices  2 s
-``bound``   Fails at step 29 in ``a_wait_bound``                                                       abc bmc3      52 s
+``bound``   Fails at step 29 in ``a_wait_bound``                                                       abc bmc3      52 to 88 s
 ==========  =========================================================================================  ============  ===========
 
 ``order`` needs ``a_lists``, which ties the two list FIFOs of the unit to the
