@@ -868,6 +868,7 @@ Task        Result                                                     Engine   
 ``counts``  Proved, all but ``a_quota_no_starve``                      smtbmc yices  137 s
 ``starve``  Proved, ``a_quota_no_starve`` with the other five assumed  smtbmc yices  25 s
 ``induct``  Proved, all six assertions                                 smtbmc yices  1,665 s
+``bmc``     Bounded, depth 14, no counterexample                       abc bmc3      564 s
 ==========  =========================================================  ============  =======
 
 The induction closed once ``a_quota_rows`` was added. Without it the
