@@ -819,11 +819,13 @@ again. Requests to its line address that arrive meanwhile wait behind it as
 section 8.2 gives. A full buffer therefore delays only the requests that need
 an entry, and never the decisions of others.
 
-A request that waits for an entry, with ``N`` walker operations and requests
-decided before it also waiting, gets an entry within
+A request that waits for an entry gets one within
 ``(1 + floor(N / WBB_ENTRIES)) * (T_w + 16)`` cycles of its decision, where
-``T_w`` is the write round trip of section 10, provided memory answers every
-write. ``N`` is below ``MISS_ENTRIES + 4``. The hand-off itself is not seen
+``N`` counts the requests decided before it that also wait and the walker
+operations handed an entry before it, and ``T_w`` is the write round trip of
+section 10, provided memory answers every write. At most ``MISS_ENTRIES``
+requests and four walker operations (one at the formal size) wait at once.
+The hand-off itself is not seen
 at the ports, and the request's replay is granted admission at most five
 cycles after it (section 10).
 
