@@ -230,6 +230,12 @@ package dbl_tb_pkg;
             vif.req_valid <= 0;
             repeat ($urandom_range(gap_max, 1)) @(posedge vif.clk);
           end
+
+          // A reset during the gap drops the request before it is shown
+          if (epoch != drv_epoch) begin
+            aborted = 1;
+            break;
+          end
           vif.req_valid <= 1;
           vif.req_op <= op_e'(r.op);
           vif.req_addr <= r.addr;
