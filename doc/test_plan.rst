@@ -65,7 +65,10 @@ dirty_miss_stream          All-dirty misses, at least 16 / (T_w + 16)         10
 t5_miss_budget             Clean-victim misses at 150 ns, at least 0.5        10
 isolation_with_writes      Hit p99 beside dirty write misses, B held 1 us     8
 t4_retry_isolation         Hit p99 beside two partitions at their maximum     8.2
-t3_wbb_wait_bound          Miss waiting for a write-back entry, bounded       8.5
+t3_wbb_wait_bound          Replay grant of every request that waits for a     8.5
+                           write-back entry within the bound, beside dirty
+                           misses of two partitions, uncached writes and
+                           Clean-Invalidate hits on dirty lines
 min_sum_saturated          Minimums summing to TRACKERS - 1, all saturated    8.2
 t1_victim_rewrite          Write and clean of a victim line, 0 to 4 cycles    4.2
 t2_retire_race             Decisions around a last R beat and a B response    4.1
@@ -90,6 +93,16 @@ wbb_clean_inv_miss         Clean-Invalidate miss behind a write-back in the   3.
                            full buffer
 wbb_random_dirty           All-dirty random traffic, B delayed 100 to 400     4
                            cycles, write errors, response backpressure
+wbb_hits_beside_uncached   Hit p99 of one partition beside uncached writes    8.5
+                           of another that keep the buffer full
+wbb_clean_inv_wait         Clean-Invalidate hit on a dirty line waits with    8.5, 7
+                           the buffer full, counted once, answered after its
+                           B, and a read of the line waits behind it
+wbb_walker_first           Entry freed while a walker operation and misses    8.5
+                           decided before it wait goes to the walker
+wbb_random_small           Random traffic on the two-entry buffer with slow   8.5, 4
+                           writes and a region moved, data checked and no
+                           request left waiting
 v1_refresh_replays         Key refresh with a read on every tracker, partial  6.4, 8.5
                            Writes and merged waiters among them and misses
                            waiting for a write-back entry, every request
@@ -267,10 +280,30 @@ region's entries, ``T_r`` the read latency, ``W`` the write round trip plus
 16 cycles (interface section 10) and 4 the walker's pool slots (one at the
 formal size).
 
-``t3_wbb_wait_bound`` takes the bound of interface section 8.5 with ``N`` at
-its largest (``MISS_ENTRIES + 3``), adds the probe's own read and 40 cycles of
-pipeline, and counts from the probe's first decision to its first response
-beat.
+``t3_wbb_wait_bound`` runs with a write latency of 200 cycles. Each address
+carries one request at a time, so a request whose replay is granted has waited
+for a write-back entry. The hand-off is not visible, so the wait is counted
+from the first decision in the decision record of the testbench to the replay
+grant, and the bound of interface section 8.5 is raised by the 5 cycles that
+interface section 10 allows between a hand-off and the grant. ``T_w`` is the
+longest AW-to-B round trip seen at the port in the run, and ``N`` counts the
+requests decided earlier whose own replay grant falls after the decision. The
+run must show at least one wait, and memory must hold writes of three quarters
+of the entries on average over the loaded cycles.
+
+``wbb_hits_beside_uncached`` measures hits as ``isolation_with_writes`` does.
+Partition 2 has no region and a maximum of ``TRACKERS / 2``, and it keeps
+three eighths of the pool in uncached writes at a write latency of 400 cycles.
+``wbb_clean_inv_wait`` reads the counters while the Clean-Invalidate waits (one
+hit and no miss) and again once the read behind it has been answered (two
+requests in all, with installs, evictions and write-backs as the model
+predicts). ``wbb_walker_first`` removes a region of partition 1 while every
+entry holds a write of partition 0 and several of its misses wait, then frees
+one entry. The write that follows must be a line of the walked region.
+``wbb_random_small`` runs at the formal size with a write latency of 300
+cycles and moves one region under the traffic. A request still open after
+twice the time that every request ahead of it could take with one write and
+one read round trip each is taken as waiting forever.
 
 ``u4b_free_race`` takes the decision cycle from the decision record of the
 testbench and must cover offsets -2 to 2 from the freeing B. The hit latency of

@@ -109,6 +109,14 @@ package dbl_tb_pkg;
     longint      done_log[$];
     longint      adm_cycle[longint];
     longint      dec_cycle[longint];
+    longint      replay_cycle[longint];
+
+    // Write round trips at the port, from AW handshake to B handshake
+    longint      aw_hs_cycle[int];
+    longint      wr_trip_min;
+    longint      wr_trip_max;
+    longint      wr_trip_count;
+    int          wr_outstanding;
 
     // Partition limits as last written, for the tracker rule at AR issue
     int          spec_part_min[PARTITIONS];
@@ -382,6 +390,8 @@ package dbl_tb_pkg;
         @(posedge vif.clk);
         if (!vif.rst_n) begin
           rsp_hold = 0;
+          aw_hs_cycle.delete();
+          wr_outstanding = 0;
         end else begin
           if (rsp_hold &&
               (!vif.rsp_valid || {vif.rsp_id, vif.rsp_status, vif.rsp_data, vif.rsp_last} != rsp_hold_val))
@@ -396,6 +406,14 @@ package dbl_tb_pkg;
               inflight[vif.adm_id].seq != 0)
             adm_cycle[inflight[vif.adm_id].seq] = vif.cycle;
 
+          // First replay grant, after a wait for a write-back entry or behind
+          // an older miss of the address
+          if (vif.adm_fire && vif.adm_replay && inflight.exists(vif.adm_id) &&
+              inflight[vif.adm_id].seq != 0 && !replay_cycle.exists(inflight[vif.adm_id].seq))
+            replay_cycle[inflight[vif.adm_id].seq] = vif.cycle;
+
+          write_trip();
+
           // First decision output of a granted request, as a record to the
           // trackers or as a data command
           if (vif.dec_fire) note_decision(vif.dec_id);
@@ -405,6 +423,28 @@ package dbl_tb_pkg;
         end
       end
     endtask
+
+    function void write_trip();
+      longint trip;
+      if (vif.axi_bvalid && vif.axi_bready && aw_hs_cycle.exists(int'(vif.axi_bid))) begin
+        trip = vif.cycle - aw_hs_cycle[int'(vif.axi_bid)];
+        aw_hs_cycle.delete(int'(vif.axi_bid));
+        wr_outstanding--;
+        if (wr_trip_count == 0 || trip < wr_trip_min) wr_trip_min = trip;
+        if (wr_trip_count == 0 || trip > wr_trip_max) wr_trip_max = trip;
+        wr_trip_count++;
+      end
+      if (vif.axi_awvalid && vif.axi_awready) begin
+        aw_hs_cycle[int'(vif.axi_awid)] = vif.cycle;
+        wr_outstanding++;
+      end
+    endfunction
+
+    function void clear_write_trips();
+      wr_trip_min = 0;
+      wr_trip_max = 0;
+      wr_trip_count = 0;
+    endfunction
 
     function void note_decision(id_t id);
       longint seq;
@@ -865,6 +905,7 @@ package dbl_tb_pkg;
     `include "dbl_tests_cover.svh"
     `include "dbl_tests_miss.svh"
     `include "dbl_tests_model.svh"
+    `include "dbl_tests_resv.svh"
 
     task run_test(string name);
       case (name)
@@ -902,6 +943,7 @@ package dbl_tb_pkg;
           if (!found) run_cover_test(name, found);
           if (!found) run_miss_test(name, found);
           if (!found) run_model_test(name, found);
+          if (!found) run_resv_test(name, found);
           if (!found) begin
             fail($sformatf("unknown test %s", name));
             finish_test();
@@ -938,6 +980,8 @@ package dbl_tb_pkg;
       reset_cycles_seen = 0;
       reset_output_seen = 0;
       reset_release_cycle = 0;
+      wr_outstanding = 0;
+      clear_write_trips();
       if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
       if (!$value$plusargs("SEED=%d", seed)) seed = 1;
       if (!$value$plusargs("CYCLES=%d", budget)) budget = 1000000;

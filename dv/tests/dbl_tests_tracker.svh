@@ -422,75 +422,6 @@ task test_t2_retire_race();
 endtask
 
 // -----------------------------------------------------------------------------
-// T3: a miss waiting for a write-back entry under a dirty write stream
-// -----------------------------------------------------------------------------
-
-// A freed write-back entry goes to the waiting request decided first, so a
-// miss with N requests waiting ahead of it gets one within
-// (1 + N / WBB_ENTRIES) write round trips of 16 cycles more, counted from its
-// first decision. N is below MISS_ENTRIES plus the walker's slots. The miss
-// then needs its own read.
-function longint wbb_entry_bound(int waiting);
-  return longint'(1 + waiting / WBB_ENTRIES) *
-         (longint'(mem.wr_latency) + MEM_WRITE_TURN + WBB_HOLD_EXTRA);
-endfunction
-
-task test_t3_wbb_wait_bound();
-  ref_req probes[$];
-  ref_req r;
-  longint waits[$];
-  longint from_decision[$];
-  longint bound;
-  longint limit;
-  int count;
-  bring_up();
-  set_regions(0, 16'h000F);
-  set_regions(1, 16'h0030);
-  set_domain_part(2, 1);
-  part_min(1, 4);
-  set_memory(60);
-  serial_mode = 0;
-  if (!$value$plusargs("COUNT=%d", count)) count = 40;
-  fill_dirty(8'd1, 4 * ENTRIES / 16);
-  fill_dirty(8'd2, 2 * ENTRIES / 16);
-
-  mem.wr_latency = 200;
-  bound = wbb_entry_bound(SPEC_MISS_ENTRIES + WALK_SLOTS - 1) + (mem.rd_latency + 4) +
-          WAIT_PIPE_SLACK;
-  traffic_stop = 0;
-  fork
-    while (!traffic_stop) begin
-      send(mk(REF_WRITE, rand_addr(), 8'd1, rand_line()));
-      while (drv_q.size() > 4 && !traffic_stop) @(posedge vif.clk);
-    end
-  join_none
-  repeat (1500) @(posedge vif.clk);
-  for (int i = 0; i < count; i++) begin
-    r = mk(REF_READ, rand_addr(), 8'd2);
-    probes.push_back(r);
-    send(r);
-    repeat ($urandom_range(120, 40)) @(posedge vif.clk);
-  end
-  limit = vif.cycle + 100000;
-  foreach (probes[i]) while (!probes[i].done && vif.cycle < limit) @(posedge vif.clk);
-  traffic_stop = 1;
-  wait_idle(800000);
-  foreach (probes[i]) begin
-    if (hit_latency(probes[i]) >= 0) waits.push_back(hit_latency(probes[i]));
-    if (dec_cycle.exists(probes[i].seq) && probes[i].first_valid_cycle >= 0)
-      from_decision.push_back(probes[i].first_valid_cycle - dec_cycle[probes[i].seq]);
-    else fail($sformatf("probe without a decision and a response: %s", probes[i].show()));
-  end
-  $display("METRIC wbb_wait_max %0d", percentile(waits, 100));
-  $display("METRIC wbb_wait_p50 %0d", percentile(waits, 50));
-  $display("METRIC wbb_wait_from_decision_max %0d bound %0d", percentile(from_decision, 100),
-           bound);
-  if (percentile(from_decision, 100) > bound)
-    fail($sformatf("miss waited %0d cycles from its decision to its response, bound %0d",
-                   percentile(from_decision, 100), bound));
-endtask
-
-// -----------------------------------------------------------------------------
 // T4: two partitions out of trackers, a third sending hits
 // -----------------------------------------------------------------------------
 
@@ -811,7 +742,6 @@ task automatic run_tracker_test(string name, output bit found);
     "isolation_with_writes": test_isolation_with_writes();
     "t1_victim_rewrite":     test_t1_victim_rewrite();
     "t2_retire_race":        test_t2_retire_race();
-    "t3_wbb_wait_bound":     test_t3_wbb_wait_bound();
     "t4_retry_isolation":    test_t4_retry_isolation();
     "t5_miss_budget":        test_t5_miss_budget();
     "parked_younger_index":  test_parked_same_addr(0);
