@@ -213,8 +213,9 @@ The table below lists the findings.
      - Planned with trackers charged at the decision, not built. A miss now
        waits for a tracker credit in its own partition queue, and installs
        take write-back entries in decision order in the install engine.
-     - ``t3_wbb_wait_bound``: passes, longest wait 255 cycles against a
-       bound of 308
+     - ``t3_wbb_wait_bound`` (formal size and 128 KB): fails, listed,
+       because no request waits for an entry while a full buffer holds the
+       decision stage
    * - T4
      - Requests waiting to retry keep their response room, so a partition
        that sends only hits waits for room held by other partitions.
@@ -421,9 +422,10 @@ lists the findings.
        miss entry (interface specification, section 8.5).
      - ``v4_walk_dirty_stream`` (formal size and 128 KB): passes, with a
        walk of 13,398 cycles beside the stream against a bound of 15,481 at
-       128 KB. ``a2_walk_wbb_first`` fails at the formal size and is
-       listed, because the reservation that hands a freed entry to the
-       walker first is not built.
+       128 KB. ``a2_walk_wbb_first`` fails at the formal size and
+       ``wbb_walker_first`` at both sizes, and both are listed, because the
+       reservation that hands a freed entry to the walker first is not
+       built.
    * - V5
      - With the buffer full an entry is held from its hand-off through the
        waiting miss's replay, so all-dirty misses run near 0.2 lines per
