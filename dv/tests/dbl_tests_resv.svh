@@ -37,6 +37,9 @@ longint    resv_window_cycles;
 bit        resv_window;
 bit        resv_watch_on;
 ref_addr_t resv_aw_log[$];
+longint    resv_aw_at[$];
+longint    resv_b_at[$];
+longint    resv_grant_at[$];
 bit        resv_live_on;
 bit        resv_live_seen[longint];
 longint    resv_live_limit;
@@ -54,6 +57,9 @@ task resv_port_watch();
     if (!vif.rst_n) continue;
     if (vif.axi_awvalid && vif.axi_awready) resv_aw_log.push_back(vif.axi_awaddr[47:6]);
     if (!resv_window) continue;
+    if (vif.axi_awvalid && vif.axi_awready) resv_aw_at.push_back(vif.cycle);
+    if (vif.axi_bvalid && vif.axi_bready) resv_b_at.push_back(vif.cycle);
+    if (vif.adm_fire && vif.adm_replay) resv_grant_at.push_back(vif.cycle);
     resv_window_cycles++;
     resv_write_sum += wr_outstanding;
   end
@@ -69,6 +75,9 @@ endtask
 
 function void resv_window_open();
   resv_write_sum = 0;
+  resv_aw_at.delete();
+  resv_b_at.delete();
+  resv_grant_at.delete();
   resv_window_cycles = 0;
   resv_window = 1;
 endfunction
@@ -165,6 +174,29 @@ task resv_counters(output logic [31:0] values[6]);
   apb_read(REG_CNT_WRITEBACKS, values[4]);
   apb_read(REG_CNT_UNCACHED, values[5]);
 endtask
+
+// Turnaround of a freed entry while requests wait, split at the ports: from a
+// B response to the next replay grant, and from a replay grant to the next
+// write address. Interface section 10 allows 5 and 10 cycles.
+function void resv_turnaround(string name);
+  longint to_grant[$];
+  longint to_aw[$];
+  int b;
+  int w;
+  b = 0;
+  w = 0;
+  foreach (resv_grant_at[i]) begin
+    while (b + 1 < resv_b_at.size() && resv_b_at[b+1] < resv_grant_at[i]) b++;
+    if (b < resv_b_at.size() && resv_b_at[b] < resv_grant_at[i])
+      to_grant.push_back(resv_grant_at[i] - resv_b_at[b]);
+    while (w < resv_aw_at.size() && resv_aw_at[w] <= resv_grant_at[i]) w++;
+    if (w < resv_aw_at.size()) to_aw.push_back(resv_aw_at[w] - resv_grant_at[i]);
+  end
+  $display("METRIC %s_b_to_replay_grant p50 %0d max %0d count %0d", name, percentile(to_grant, 50),
+           percentile(to_grant, 100), to_grant.size());
+  $display("METRIC %s_replay_grant_to_aw p50 %0d max %0d count %0d", name, percentile(to_aw, 50),
+           percentile(to_aw, 100), to_aw.size());
+endfunction
 
 // -----------------------------------------------------------------------------
 // Wait bound
@@ -293,6 +325,7 @@ task test_t3_wbb_wait_bound();
   end
   resv_window_close("t3", RESV_FULL_PCT);
   wait_idle(800000);
+  resv_turnaround("t3");
 
   resv_check_waits("t3", sent, waited);
   if (waited == 0)
