@@ -255,8 +255,9 @@ function void resv_check_waits(string name, ref_req sent[$], output int waited);
     else by_op[0]++;
     if (seen > bound) begin
       over++;
-      fail($sformatf("replay granted %0d cycles after the decision with %0d waiting ahead, bound %0d: %s",
-                     seen, n, bound, waits[i].show()));
+      if (over <= 5)
+        $display("over bound: replay granted %0d cycles after the decision with %0d waiting ahead, bound %0d: %s",
+                 seen, n, bound, waits[i].show());
     end
   end
 
@@ -268,6 +269,9 @@ function void resv_check_waits(string name, ref_req sent[$], output int waited);
   $display("METRIC %s_worst_wait %0d cycles to the replay grant, bound %0d", name, worst,
            worst_bound);
   $display("METRIC %s_over_bound %0d", name, over);
+  if (over > 0)
+    fail($sformatf("%0d of %0d waiting requests granted their replay after the bound, worst %0d cycles against %0d",
+                   over, waited, worst, worst_bound));
 endfunction
 
 // Partitions 0 and 1 stream full-line write misses over dirty lines, the
