@@ -148,6 +148,7 @@ module dbl_top
   ent_t                             replay_ent;
   logic [1:0]                       replay_gen;
   logic                             replay_err;
+  logic                             replay_wbb;
   logic                             credit_valid;
   part_t                            credit_part;
   logic                             ent_free_valid;
@@ -201,7 +202,9 @@ module dbl_top
   fptr_t                            rel_fptr;
   logic                             rel_done;
   logic                             wbb_alloc_valid;
-  logic                             wbb_alloc_ready;
+  logic [WBB_W:0]                   wbb_avail;
+  logic                             wbb_claim;
+  logic                             wbb_giveback;
   wbb_t                             wbb_alloc_idx;
   addr_t                            wbb_alloc_addr;
   logic                             wbb_alloc_owned;
@@ -319,6 +322,7 @@ module dbl_top
     .i_replay_trk     (replay_ent),
     .i_replay_gen     (replay_gen),
     .i_replay_err     (replay_err),
+    .i_replay_wbb     (replay_wbb),
     .o_adm_valid      (adm_valid),
     .i_adm_ready      (adm_ready),
     .o_adm_req        (adm_req),
@@ -434,6 +438,8 @@ module dbl_top
     .i_move_done     (move_done),
     .i_alloc_ok      (alloc_ok),
     .i_alloc_trk     (alloc_ent),
+    .i_wbb_avail     (wbb_avail),
+    .o_wbb_claim     (wbb_claim),
     .o_dec_valid     (dec_valid),
     .o_dec           (dec),
     .o_rcmd_valid    (rcmd_valid),
@@ -516,8 +522,8 @@ module dbl_top
     .o_maint_retire    (maint_retire),
     .o_resolved_valid  (resolved_valid),
     .o_resolved_seq    (resolved_seq),
+    .o_wbb_giveback    (wbb_giveback),
     .o_wbb_alloc_valid (wbb_alloc_valid),
-    .i_wbb_alloc_ready (wbb_alloc_ready),
     .i_wbb_alloc_idx   (wbb_alloc_idx),
     .o_wbb_alloc_addr  (wbb_alloc_addr),
     .o_wbb_alloc_owned (wbb_alloc_owned),
@@ -555,6 +561,7 @@ module dbl_top
     .o_replay_ent      (replay_ent),
     .o_replay_gen      (replay_gen),
     .o_replay_err      (replay_err),
+    .o_replay_wbb      (replay_wbb),
     .o_ent_free_valid  (ent_free_valid),
     .o_ent_free_part   (ent_free_part),
     .i_part_min        (part_min),
@@ -568,11 +575,14 @@ module dbl_top
     .o_rel_fptr        (rel_fptr),
     .i_rel_done        (rel_done),
     .i_wbb_alloc_valid (wbb_alloc_valid),
-    .o_wbb_alloc_ready (wbb_alloc_ready),
     .o_wbb_alloc_idx   (wbb_alloc_idx),
     .i_wbb_alloc_addr  (wbb_alloc_addr),
     .i_wbb_alloc_owned (wbb_alloc_owned),
     .i_wbb_alloc_ent   (wbb_alloc_ent),
+    .o_wbb_avail       (wbb_avail),
+    .i_wbb_claim       (wbb_claim),
+    .i_wbb_giveback    (wbb_giveback),
+    .i_slot_internal   (slot_internal),
     .i_wbb_wr_valid    (wbb_wr_valid),
     .i_wbb_wr          (wbb_wr),
     .o_dcmd_valid      (trk_dcmd_valid),
