@@ -218,10 +218,10 @@ The table below lists the findings.
        waits for a tracker credit in its own partition queue, and installs
        take write-back entries in decision order in the install engine.
      - ``t3_wbb_wait_bound`` (formal size and 128 KB): fails, listed.
-       Every request that waits is granted its replay, but 22 of 298 waits
-       at the formal size exceed the bound of section 8.5 by up to 11
-       cycles, and waits at 128 KB by up to 25, because an entry is held
-       about ``T_w + 25`` cycles
+       Every request that waits is granted its replay, but 17 of 298 waits
+       at the formal size exceed the bound of section 8.5 by up to 10
+       cycles, and 118 of 1,484 at 128 KB by up to 25, because an entry is
+       held about ``T_w + 25`` cycles
    * - T4
      - Requests waiting to retry keep their response room, so a partition
        that sends only hits waits for room held by other partitions.

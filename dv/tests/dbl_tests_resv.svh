@@ -217,6 +217,7 @@ function void resv_check_waits(string name, ref_req sent[$], output int waited);
   int n_max;
   int over;
   int by_op[4];
+  longint inversion;
   waited = 0;
   worst = -1;
   worst_bound = 0;
@@ -269,6 +270,19 @@ function void resv_check_waits(string name, ref_req sent[$], output int waited);
   $display("METRIC %s_worst_wait %0d cycles to the replay grant, bound %0d", name, worst,
            worst_bound);
   $display("METRIC %s_over_bound %0d", name, over);
+
+  // Entries are handed over in decision order, one a cycle, and a grant
+  // follows its hand-off by one to five cycles
+  inversion = 0;
+  foreach (waits[i])
+    foreach (waits[j])
+      if (dec_cycle[waits[i].seq] < dec_cycle[waits[j].seq] &&
+          replay_cycle[waits[i].seq] - replay_cycle[waits[j].seq] > inversion)
+        inversion = replay_cycle[waits[i].seq] - replay_cycle[waits[j].seq];
+  $display("METRIC %s_order_inversion %0d cycles", name, inversion);
+  if (inversion > RESV_HANDOFF_TO_GRANT - 1)
+    fail($sformatf("a request decided earlier was granted its replay %0d cycles after a later one",
+                   inversion));
   if (over > 0)
     fail($sformatf("%0d of %0d waiting requests granted their replay after the bound, worst %0d cycles against %0d",
                    over, waited, worst, worst_bound));
