@@ -287,9 +287,11 @@ from the first decision in the decision record of the testbench to the replay
 grant, and the bound of interface section 8.5 is raised by the 5 cycles that
 interface section 10 allows between a hand-off and the grant. ``T_w`` is the
 longest AW-to-B round trip seen at the port in the run, and ``N`` counts the
-requests decided earlier whose own replay grant falls after the decision. The
-run must show at least one wait, and memory must hold writes of three quarters
-of the entries on average over the loaded cycles.
+requests decided earlier whose own replay grant falls after the decision.
+Entries are handed over in decision order, so no replay may be granted more
+than four cycles after that of a request decided later. The run must show at
+least one wait, and memory must hold writes of three quarters of the entries
+on average over the loaded cycles.
 
 ``wbb_hits_beside_uncached`` measures hits as ``isolation_with_writes`` does.
 Partition 2 has no region and a maximum of ``TRACKERS / 2``, and it keeps
