@@ -1485,11 +1485,7 @@ module tb_mshr;
   // Dirty misses, Clean-Invalidate hits and uncached writes beside a full
   // write-back buffer, some of them in walker slots
   task automatic test_resv();
-    do_reset();
-    ready_pct  = 90;
-    mark_delay = 4;
-    rd_latency = 20;
-    wr_latency = 300;
+    start_test(90, 4, 20, 300);
     for (int s = 3; s < POOL_SLOTS; s += 7) begin
       slot_internal[s] = 1'b1;
     end
