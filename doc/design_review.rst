@@ -214,9 +214,11 @@ The table below lists the findings.
        one to younger misses, so its wait has no bound while memory keeps
        answering.
      - high
-     - Planned with trackers charged at the decision, not built. A miss now
-       waits for a tracker credit in its own partition queue, and installs
-       take write-back entries in decision order in the install engine.
+     - A miss waits for a tracker credit in its own partition queue. A
+       request that finds no write-back entry waits in its miss entry, and
+       a freed entry goes to a waiting walker operation first and otherwise
+       to the waiting request decided first (interface specification,
+       section 8.5).
      - ``t3_wbb_wait_bound`` (formal size and 128 KB): fails, listed.
        Every request that waits is granted its replay, but 17 of 298 waits
        at the formal size exceed the bound of section 8.5 by up to 10
