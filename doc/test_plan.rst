@@ -297,9 +297,9 @@ on average over the loaded cycles.
 Partition 2 has no region and a maximum of ``TRACKERS / 2``, and it keeps
 three eighths of the pool in uncached writes at a write latency of 400 cycles.
 ``wbb_clean_inv_wait`` reads the counters while the Clean-Invalidate waits (one
-hit and no miss) and again once the read behind it has been answered (two
-requests in all, with installs, evictions and write-backs as the model
-predicts). ``wbb_walker_first`` removes a region of partition 1 while every
+hit and no miss), again while the read behind it waits (one hit and one miss)
+and once both have been answered (no further count, with installs, evictions
+and write-backs as the model predicts). ``wbb_walker_first`` removes a region of partition 1 while every
 entry holds a write of partition 0 and several of its misses wait, then frees
 one entry. The write that follows must be a line of the walked region.
 ``wbb_random_small`` runs at the formal size with a write latency of 300

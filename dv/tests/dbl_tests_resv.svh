@@ -393,9 +393,10 @@ endtask
 // Clean-Invalidate hit on a dirty line with the buffer full
 // -----------------------------------------------------------------------------
 
-// Uncached writes hold every entry. The Clean-Invalidate is counted at its
-// first decision, a read of the line waits behind it, and both are answered
-// once the writes are released. Neither is counted again on replay.
+// Uncached writes hold every entry. The Clean-Invalidate is counted as a hit
+// at its first decision, a read of the line waits behind it and counts as a
+// miss, and both are answered once the writes are released. Neither is
+// counted again on replay.
 task test_wbb_clean_inv_wait();
   ref_addr_t held[$];
   ref_addr_t line;
@@ -405,8 +406,6 @@ task test_wbb_clean_inv_wait();
   logic [31:0] start[6];
   logic [31:0] seen[6];
   longint model_start[4];
-  longint hits;
-  longint total;
   int rounds;
   int done_rounds;
   bring_up();
@@ -449,6 +448,10 @@ task test_wbb_clean_inv_wait();
     issue(reread);
     repeat (RESV_SETTLE) @(posedge vif.clk);
     wbb_expect_pending(reread, "read behind the waiting clean-invalidate");
+    resv_counters(seen);
+    if (seen[0] - start[0] != 1 || seen[1] - start[1] != 1)
+      fail($sformatf("waiting clean-invalidate and read behind it counted as %0d hits and %0d misses, expected 1 and 1",
+                     seen[0] - start[0], seen[1] - start[1]));
 
     wbb_release_all();
     wbb_watch_answer(ci, line, shadow[line], "clean-invalidate hit");
@@ -457,11 +460,9 @@ task test_wbb_clean_inv_wait();
 
     // Each request counted once
     resv_counters(seen);
-    hits = seen[0] - start[0];
-    total = hits + (seen[1] - start[1]);
-    if (total != 2 || hits < 1)
-      fail($sformatf("clean-invalidate and read counted as %0d hits and %0d misses, expected 2 in all with at least 1 hit",
-                     hits, seen[1] - start[1]));
+    if (seen[0] - start[0] != 1 || seen[1] - start[1] != 1)
+      fail($sformatf("clean-invalidate and read counted as %0d hits and %0d misses, expected 1 and 1",
+                     seen[0] - start[0], seen[1] - start[1]));
     if (seen[2] - start[2] != model.cnt_installs - model_start[0])
       fail($sformatf("CNT_INSTALLS grew by %0d, expected %0d", seen[2] - start[2],
                      model.cnt_installs - model_start[0]));
