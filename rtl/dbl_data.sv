@@ -302,6 +302,7 @@ module dbl_data
           .WIDTH(BEAT_W)
       ) u_ram (
           .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
           .i_en   (en),
           .i_we   (we),
           .i_addr (addr),
@@ -465,6 +466,7 @@ module dbl_data
       .WIDTH(HOLD_W)
   ) u_hold (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_wr_en  (hold_wr),
       .i_wr_addr(i_rbeat.trk),
       .i_wr_data({i_rbeat.err, i_rbeat.data}),

@@ -176,6 +176,7 @@ module dbl_data_rsp
       .WIDTH(REC_W)
   ) u_buf (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_wr_en  (buf_wr),
       .i_wr_addr(wr_ptr_r),
       .i_wr_data(buf_wdata),

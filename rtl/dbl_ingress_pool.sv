@@ -216,6 +216,7 @@ module dbl_ingress_pool
         .WIDTH(POOL_W)
     ) u_ram (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_wr_en  (accept && (beat_index == beat_cnt_t'(b))),
         .i_wr_addr(beat_slot),
         .i_wr_data({i_req_be, i_req_data}),

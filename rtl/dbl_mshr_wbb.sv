@@ -270,6 +270,7 @@ module dbl_mshr_wbb
       .WIDTH(RAM_WIDTH)
   ) u_ram (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_wr_en   (i_wr_valid),
       .i_wr_addr ({i_wr.wbb, i_wr.beat}),
       .i_wr_data ({i_wr.strb, i_wr.data}),

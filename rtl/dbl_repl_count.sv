@@ -114,6 +114,7 @@ module dbl_repl_count
       .WIDTH(CNT_W)
   ) u_dom_count (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_wr_en  (count_wr_en),
       .i_wr_addr(count_wr_dom),
       .i_wr_data(count_wr_data),

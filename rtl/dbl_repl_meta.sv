@@ -104,6 +104,7 @@ module dbl_repl_meta
         .WIDTH($bits(meta_word_t))
     ) u_ram (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_wr_en  (bank_wr_en[b]),
         .i_wr_addr(bank_wr_addr),
         .i_wr_data(bank_wr_data),

@@ -98,6 +98,7 @@ module dbl_tag_ram
           .WIDTH(TAG_BITS)
       ) u_ram (
           .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
           .i_en   (ram_en),
           .i_we   (ram_we),
           .i_addr (ram_addr),

@@ -18,6 +18,7 @@ module dbl_ram_bench #(
   output int unsigned o_checks
 );
 
+  logic              rst_n;
   logic              wr_en;
   logic [ADDR_W-1:0] wr_addr;
   logic [WIDTH-1:0]  wr_data;
@@ -44,6 +45,7 @@ module dbl_ram_bench #(
       .WIDTH(WIDTH)
     ) u_dut (
       .i_clk    (i_clk),
+      .i_rst_n  (rst_n),
       .i_wr_en  (wr_en),
       .i_wr_addr(wr_addr),
       .i_wr_data(wr_data),
@@ -57,6 +59,7 @@ module dbl_ram_bench #(
       .WIDTH(WIDTH)
     ) u_dut (
       .i_clk  (i_clk),
+      .i_rst_n(rst_n),
       .i_en   (wr_en || rd_en),
       .i_we   (wr_en),
       .i_addr (wr_en ? wr_addr : rd_addr),
@@ -111,12 +114,15 @@ module dbl_ram_bench #(
     bit          read;
 
     o_done  = 1'b0;
+    rst_n   = 1'b0;
     wr_en   = 1'b0;
     wr_addr = '0;
     wr_data = '0;
     rd_en   = 1'b0;
     rd_addr = '0;
-    repeat (4) @(negedge i_clk);
+    repeat (2) @(negedge i_clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge i_clk);
 
     // Every word written, then mixed traffic, then every word read
     for (int unsigned word = 0; word < DEPTH; word++) drive(1'b1, word, 1'b0, 0);

@@ -9,6 +9,7 @@ module dbl_ram_sp #(
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              i_clk,
+  input  logic              i_rst_n,
   input  logic              i_en,
   input  logic              i_we,
   input  logic [ADDR_W-1:0] i_addr,

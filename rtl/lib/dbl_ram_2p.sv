@@ -11,6 +11,7 @@ module dbl_ram_2p
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              i_clk,
+  input  logic              i_rst_n,
   input  logic              i_wr_en,
   input  logic [ADDR_W-1:0] i_wr_addr,
   input  logic [WIDTH-1:0]  i_wr_data,
@@ -103,6 +104,7 @@ module dbl_ram_2p
       .WIDTH(WIDTH)
     ) u_hold (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_read    (i_rd_en),
       .i_row     (rd_row),
       .i_row_data(rdata_row),
@@ -110,6 +112,12 @@ module dbl_ram_2p
     );
 `endif
   end else begin : g_array
+    // The flop array holds no control state
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic rst_unused;
+    assign rst_unused = i_rst_n;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     dbl_ram_array #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)

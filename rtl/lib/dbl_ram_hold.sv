@@ -10,6 +10,7 @@ module dbl_ram_hold #(
   parameter int unsigned WIDTH = 64
 ) (
   input  logic                       i_clk,
+  input  logic                       i_rst_n,
   input  logic                       i_read,
   input  logic [ROW_W-1:0]           i_row,
   input  logic [ROWS-1:0][PAD_W-1:0] i_row_data,
@@ -34,7 +35,14 @@ module dbl_ram_hold #(
   // The macro output is only defined in the cycle after a read, so the
   // wrapper keeps the last read word itself.
   always_ff @(posedge i_clk) begin
-    read_r <= i_read;
+    if (!i_rst_n) begin
+      read_r <= 1'b0;
+    end else begin
+      read_r <= i_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_read) begin
       row_r <= i_row;
     end

@@ -11,6 +11,7 @@ module dbl_ram_sp
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              i_clk,
+  input  logic              i_rst_n,
   input  logic              i_en,
   input  logic              i_we,
   input  logic [ADDR_W-1:0] i_addr,
@@ -101,6 +102,7 @@ module dbl_ram_sp
       .WIDTH(WIDTH)
     ) u_hold (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_read    (i_en && !i_we),
       .i_row     (row),
       .i_row_data(rdata_row),
@@ -108,6 +110,12 @@ module dbl_ram_sp
     );
 `endif
   end else begin : g_array
+    // The flop array holds no control state
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic rst_unused;
+    assign rst_unused = i_rst_n;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     dbl_ram_array #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
