@@ -276,8 +276,12 @@ pnr-report:
 
 pnr-%: FORCE
 	@test -n "$(filter $*,$(PNR_UNITS))" || { echo "pnr $*: FAIL, not a unit"; exit 1; }
+	@rm -rf $(addprefix $(PNR_BUILD)/$*/,$(FLOW_DIRS) flow.log rtl_commit)
+	@mkdir -p $(PNR_BUILD)/$*
+	@commit=$$(git rev-parse --short=7 HEAD) && \
+	  if [ -n "$$(git status --porcelain -- rtl)" ]; then commit=$$commit-dirty; fi && \
+	  echo $$commit > $(PNR_BUILD)/$*/rtl_commit
 	$(call synthesize,$(LAYOUT_LIST),$(PNR_BUILD)/$*/syn,$*,,0)
-	@rm -rf $(addprefix $(PNR_BUILD)/$*/,$(FLOW_DIRS) flow.log)
 	@echo "pnr $*: layout, see $(PNR_BUILD)/$*/flow.log"
 	@$(PNR_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
 	  WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$* PRE_PLACEMENT=1 \
@@ -294,6 +298,7 @@ results=$(PNR_BUILD)/$(1)/results/$(PLATFORM)/$(1)/base; keep=$(PNR_BUILD)/$(1)/
 rm -rf $$keep && mkdir -p $$keep && \
 cp $(PNR_BUILD)/$(1)/syn/$(1).v $$keep/$(1).synth.v && \
 cp $(PNR_BUILD)/$(1)/syn/summary.rpt $$keep/synth_summary.rpt && \
+cp $(PNR_BUILD)/$(1)/rtl_commit $$keep/ && \
 for kind in v def sdc spef; do cp $$results/6_final.$$kind $$keep/$(1).routed.$$kind || exit 1; done && \
 cp $(PNR_BUILD)/$(1)/reports/$(PLATFORM)/$(1)/base/6_signoff.rpt $$keep/
 endef

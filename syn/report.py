@@ -93,8 +93,20 @@ def read_cells(unit_dir):
     return int(match.group(1))
 
 
+# The Makefile writes the commit of the RTL that a run started from
+def read_commit(unit_dir):
+    path = unit_dir / "rtl_commit"
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    commit = path.read_text().strip()
+    if not re.fullmatch(r"[0-9a-f]{7,40}(-dirty)?", commit):
+        raise ReportError(f"{path}: cannot read '{commit}'")
+    return commit
+
+
 def read_unit(unit_dir):
     figures = read_signoff(unit_dir)
+    figures["commit"] = read_commit(unit_dir)
     final = flow_file(unit_dir, "logs", "6_report.json")
     figures["area"] = read_metric(final, "finish__design__instance__area")
     figures["utilization"] = 100 * read_metric(final, "finish__design__instance__utilization")
@@ -138,7 +150,7 @@ def check(unit_dir):
 
 
 def table_rows(unit_dirs):
-    header = ["Unit", "Cells", "Area (um2)", "Util. (%)",
+    header = ["Unit", "RTL", "Cells", "Area (um2)", "Util. (%)",
               "Setup WC", "TNS WC", "Setup BC", "TNS BC",
               "Hold", "DRC", "Unrouted", "Result"]
     rows = [header]
@@ -147,6 +159,7 @@ def table_rows(unit_dirs):
         hold = min(figures[f"hold worst {corner}"] for corner in CORNERS)
         rows.append([
             f"``{Path(unit_dir).name}``",
+            f"``{figures['commit']}``",
             f"{figures['cells']:,}",
             f"{figures['area']:,.0f}",
             f"{figures['utilization']:.1f}",
