@@ -278,7 +278,7 @@ pnr-%: FORCE
 	@test -n "$(filter $*,$(PNR_UNITS))" || { echo "pnr $*: FAIL, not a unit"; exit 1; }
 	@rm -rf $(addprefix $(PNR_BUILD)/$*/,$(FLOW_DIRS) flow.log rtl_commit)
 	@mkdir -p $(PNR_BUILD)/$*
-	@commit=$$(git rev-parse --short=7 HEAD) && \
+	@commit=$$(git log -1 --format=%h --abbrev=7 -- rtl) && \
 	  if [ -n "$$(git status --porcelain -- rtl)" ]; then commit=$$commit-dirty; fi && \
 	  echo $$commit > $(PNR_BUILD)/$*/rtl_commit
 	$(call synthesize,$(LAYOUT_LIST),$(PNR_BUILD)/$*/syn,$*,,0)
