@@ -35,6 +35,14 @@ ifeq ($(DESIGN_NAME),dbl_repl)
 export MACRO_PLACE_HALO   = 6 2
 endif
 
+# The violations were found only where an M5 track crosses the pin column,
+# because the router then drops a via into each pin. These two units move each
+# macro by up to 0.024 um after macro placement, to set the column midway
+# between two M5 tracks.
+ifneq ($(filter $(DESIGN_NAME),dbl_repl dbl_data),)
+export POST_MACRO_PLACE_TCL = $(DESIGN_DIR)/macro_pin_grid.tcl
+endif
+
 # ------------------------------------------------------------------------------
 # Corners
 # ------------------------------------------------------------------------------
