@@ -287,7 +287,8 @@ pnr-%: FORCE
 	  WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$* PRE_PLACEMENT=1 \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_BUILD)/$*/syn/$*.v \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || \
-	  { tail -20 $(PNR_BUILD)/$*/flow.log; echo "pnr $*: FAIL, the flow stopped"; exit 1; }
+	  { tail -20 $(PNR_BUILD)/$*/flow.log; echo "pnr $*: FAIL, the flow stopped"; \
+	    python3 syn/report.py check $(PNR_BUILD)/$*; exit 1; }
 	@python3 syn/report.py check $(PNR_BUILD)/$*
 	@$(call keep_layout,$*)
 

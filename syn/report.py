@@ -12,6 +12,8 @@ A unit folder is build/pnr/NAME as make pnr leaves it. check fails on any
 routing fault, DRC violation or negative slack. table writes the figures into
 FILE between the comment lines ".. pnr-table-start" and ".. pnr-table-end".
 Both fail on a missing report, a missing figure or a line they cannot read.
+A unit that was routed but has no sign-off report, because extraction refused
+the router's shorts, still gets a row with its DRC count, and table fails.
 """
 
 import argparse
@@ -68,19 +70,37 @@ def read_metric(path, name):
     return float(metrics[name])
 
 
-# The router lists one violation per "violation type" line, and an empty
-# report means none. Its count must agree with the router's metric.
-def read_drc(unit_dir):
+# The router lists one violation per "violation type" line, each with one
+# box and layer, and an empty report means none. Its count must agree with
+# the router's metric.
+def read_drc_layers(unit_dir):
     path = flow_file(unit_dir, "reports", "5_route_drc.rpt")
     text = path.read_text()
     listed = len(re.findall(r"^\s*violation type", text, re.MULTILINE))
+    layers = re.findall(r"^\s*bbox = .* on Layer (\S+)\s*$", text, re.MULTILINE)
     if text.strip() and listed == 0:
         raise ReportError(f"{path}: no violation lines in a report that is not empty")
+    if len(layers) != listed:
+        raise ReportError(f"{path}: {listed} violations listed, {len(layers)} with a layer")
     metric = read_metric(flow_file(unit_dir, "logs", "5_2_route.json"),
                          "detailedroute__route__drc_errors")
     if metric != listed:
         raise ReportError(f"{path}: {listed} violations listed, {metric:.0f} counted")
-    return listed
+    counts = {}
+    for layer in layers:
+        counts[layer] = counts.get(layer, 0) + 1
+    return listed, counts
+
+
+def read_drc(unit_dir):
+    return read_drc_layers(unit_dir)[0]
+
+
+def drc_text(unit_dir):
+    listed, counts = read_drc_layers(unit_dir)
+    by_layer = ", ".join(f"{layer} {count}" for layer, count in
+                         sorted(counts.items(), key=lambda item: -item[1]))
+    return f"{listed} DRC violations" + (f" ({by_layer})" if listed else "")
 
 
 def read_cells(unit_dir):
@@ -135,7 +155,11 @@ def check(unit_dir):
     try:
         figures = read_unit(unit_dir)
     except ReportError as error:
-        print(f"pnr {name}: FAIL, {error}")
+        try:
+            routed = f", {drc_text(unit_dir)}"
+        except ReportError:
+            routed = ""
+        print(f"pnr {name}: FAIL, {error}{routed}")
         return 1
     summary = ", ".join(
         f"{corner} setup {figures[f'setup worst {corner}']:.1f} "
@@ -154,8 +178,14 @@ def table_rows(unit_dirs):
               "Setup WC", "TNS WC", "Setup BC", "TNS BC",
               "Hold", "DRC", "Unrouted", "Result"]
     rows = [header]
+    errors = []
     for unit_dir in unit_dirs:
-        figures = read_unit(Path(unit_dir))
+        try:
+            figures = read_unit(Path(unit_dir))
+        except ReportError as error:
+            rows.append(routed_row(Path(unit_dir), len(header)))
+            errors.append(str(error))
+            continue
         hold = min(figures[f"hold worst {corner}"] for corner in CORNERS)
         rows.append([
             f"``{Path(unit_dir).name}``",
@@ -172,7 +202,17 @@ def table_rows(unit_dirs):
             f"{figures['unrouted nets']:.0f}",
             "missed" if faults(figures) else "met",
         ])
-    return rows
+    return rows, errors
+
+
+# Row of a unit that was routed but has no sign-off report. Any further
+# missing report is raised.
+def routed_row(unit_dir, width):
+    row = [f"``{unit_dir.name}``", f"``{read_commit(unit_dir)}``",
+           f"{read_cells(unit_dir):,}"]
+    row += ["none"] * (width - len(row) - 3)
+    row += [f"{read_drc(unit_dir)}", "none", "missed"]
+    return row
 
 
 def format_table(rows):
@@ -187,7 +227,7 @@ def format_table(rows):
 
 def table(doc, unit_dirs):
     try:
-        rows = table_rows(unit_dirs)
+        rows, errors = table_rows(unit_dirs)
     except ReportError as error:
         print(f"pnr report: FAIL, {error}")
         return 1
@@ -205,7 +245,9 @@ def table(doc, unit_dirs):
     path.write_text("\n".join(lines) + "\n")
     for line in format_table(rows):
         print(line)
-    return 0
+    for error in errors:
+        print(f"pnr report: FAIL, {error}")
+    return 1 if errors else 0
 
 
 def main():
