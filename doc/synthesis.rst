@@ -294,7 +294,7 @@ and 3, and the paths that missed it in earlier runs.
 7. Layout
 =========
 
-The 128 KB build has about 244,000 cells, far past the 40,000 cells that the
+The 128 KB build has about 296,000 cells, far past the 40,000 cells that the
 layout flow takes as one block, so it is laid out unit by unit. Each of the
 seven units is synthesized from ``rtl/dbl_layout.f`` with itself as the top,
 with the script, libraries and constraints of ``make synth-layout``. The stock
@@ -344,41 +344,76 @@ so clock tree synthesis, routing and sign-off time the reset as data.
 The layout settings of ``syn/config.mk`` are given below, all as variables
 of the stock flow.
 
-=========================  ====================  ==============================
-Variable                   Value                 Use
-=========================  ====================  ==============================
-``CORNERS``                WC BC                 Slow (SS, 0.63 V, 100 C) and
-                                                 fast (FF, 0.77 V, 25 C)
-                                                 corners, both repaired and
-                                                 signed off
-``CORNER``                 WC                    Corner of the single-corner
-                                                 steps
-``ADDITIONAL_LEFS``,       fakeram7 and          Macro views of the platform
+=========================  ======================  ==============================
+Variable                   Value                   Use
+=========================  ======================  ==============================
+``CORNERS``                WC BC                   Slow (SS, 0.63 V, 100 C) and
+                                                   fast (FF, 0.77 V, 25 C)
+                                                   corners, both repaired and
+                                                   signed off
+``CORNER``                 WC                      Corner of the single-corner
+                                                   steps
+``ADDITIONAL_LEFS``,       fakeram7 and            Macro views of the platform
 ``ADDITIONAL_LIBS``        fakeregfile views
-``GDS_ALLOW_EMPTY``        ``fake.*``            The macros have no GDS
-``MACRO_PLACE_HALO``       2 um, 2 um            Keep-out around each macro,
-                                                 6 um beside the macros of
-                                                 ``dbl_repl``
-``CORE_UTILIZATION``       40 %                  Core size from cell area
-``PLACE_DENSITY``          0.50                  Target density of placement
-``HOLD_SLACK_MARGIN``      20 ps                 Hold repaired beyond the
-                                                 requirement, to cover the
-                                                 gap between estimated and
-                                                 extracted wires
+``GDS_ALLOW_EMPTY``        ``fake.*``              The macros have no GDS
+``MACRO_PLACE_HALO``       2 um, 2 um              Keep-out around each macro,
+                                                   6 um beside the macros of
+                                                   ``dbl_repl``
+``CORE_UTILIZATION``       40 %                    Core size from cell area
+``PLACE_DENSITY``          0.50                    Target density of placement
+``HOLD_SLACK_MARGIN``      20 ps                   Hold repaired beyond the
+                                                   requirement, to cover the
+                                                   gap between estimated and
+                                                   extracted wires
 ``SETUP_SLACK_MARGIN``     0 ps
-``PRE_CTS_TCL``            ``reset_timing.tcl``  Reset timed from the clock
-                                                 tree on (section 7.1)
-``POST_FINAL_REPORT_TCL``  ``signoff.tcl``       Slack per corner and unrouted
-                                                 nets into ``6_signoff.rpt``
-=========================  ====================  ==============================
+``PRE_CTS_TCL``            ``reset_timing.tcl``    Reset timed from the clock
+                                                   tree on (section 7.1)
+``POST_MACRO_PLACE_TCL``   ``macro_pin_grid.tcl``  Pin columns of the macros of
+                                                   ``dbl_repl`` and ``dbl_data``
+                                                   set midway between two M5
+                                                   tracks
+``POST_FINAL_REPORT_TCL``  ``signoff.tcl``         Slack per corner and unrouted
+                                                   nets into ``6_signoff.rpt``
+=========================  ======================  ==============================
 
-Every macro of the platform has all its pins on M4 along one side edge. With
-a halo of 2 um on all sides, the macro placer set the pin edges of two
-``fakeregfile_128x64`` macros 4 to 5 um apart in ``dbl_repl`` and
-``dbl_data``, and the router left 636 and 638 violations, nearly all on M4 in
-those channels. A 6 um side halo brought ``dbl_repl`` to 307 violations, and
-it is kept for that unit. In ``dbl_data`` it left 3,032 violations after
-three rounds of the router, and that run was stopped.
+Every macro of the platform has all its pins on M4 along one side edge. The
+supply rails of ``fakeregfile_128x64`` end 0.024 um from its pin column
+(``fakeregfile_64x64`` leaves 0.072 um). Where an M5 track (x offset
+0.012 um, pitch 0.048 um) crosses the pin column, the router drops a via into
+each pin, and the M4 enclosure of the via breaks the end-of-line spacing to
+the rail ends. The macro placer sets the column at any offset from the
+tracks. ``syn/macro_pin_grid.tcl`` therefore moves each macro of
+``dbl_repl`` and ``dbl_data`` along x by at most 0.024 um after macro
+placement, so that its pin column lies midway between two M5 tracks. The
+other units route clean without it and do not use it.
+
+The table below gives the layout runs of the two units with these macros.
+The last run of each is the one of section 7.3.
+
+============  ============  ==============  =================  ==========
+Unit          RTL           Halo (x, y)     Pin columns        Violations
+============  ============  ==============  =================  ==========
+``dbl_repl``  earlier       2 um, 2 um      as placed          636
+``dbl_repl``  earlier       6 um, 2 um      as placed          307
+``dbl_repl``  this release  6 um, 2 um      as placed          880
+``dbl_repl``  this release  6 um, 2 um      between M5 tracks  0
+``dbl_data``  earlier       2 um, 2 um      as placed          638
+``dbl_data``  earlier       6 um, 2 um      as placed          3,032
+``dbl_data``  this release  2 um, 2 um      as placed          638
+``dbl_data``  this release  2 um, 2 um      between M5 tracks  0
+============  ============  ==============  =================  ==========
+
+The run of ``dbl_data`` with the 6 um halo was stopped after three rounds of
+the router. In the runs on this release's RTL without the move, both units
+stopped at extraction on the shorts that the router left. In ``dbl_repl``,
+870 of the 880 violations were on M4 at the pin columns of the three macros
+whose column an M5 track crossed (``u_count.u_dom_count`` row 0 and
+``u_meta`` banks 0 and 2, with 266, 303 and 302), and 9 at a fourth
+(``u_meta`` bank 3). The two macros whose columns lay between tracks had
+none. In ``dbl_data``, 615 of the 638 violations sat at the pin column that
+columns 3 and 7 of the response buffer (``u_rsp.u_buf``) share at
+x = 349.3 um, 2.3 um from the back of its column 0, and 16 in one spot
+between macro corners near (291, 190) um.
 
 7.3 Results
 -----------
@@ -392,44 +427,27 @@ negative setup slack of each corner, and Hold is the worst hold slack of
 both corners. DRC counts the violations that the router left, and Unrouted
 the signal nets that have no wire.
 
-These layouts were run on the RTL before the miss entries, the admission
-and turn changes, the key schedule and the split of ``dbl_tag`` and
-``dbl_repl``. Every unit has changed since, and none has been laid out again
-on this release's RTL.
-
-``dbl_data`` has no row, because its run with a 2 um halo stopped at
-extraction on the shorts that the router left, so it wrote no sign-off
-report. The table was written by the script for the other six units, and
-``make pnr-report`` fails until ``dbl_data`` has a report.
+RTL gives the last commit that changed ``rtl/`` when the unit was
+synthesized for its run, which ``make pnr`` records in
+``build/pnr/NAME/rtl_commit``. A run from RTL with local changes is marked
+``-dirty`` there. Every unit of the table was laid out from this release's
+RTL and meets sign-off.
 
 .. pnr-table-start
 
-===============  ======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
-Unit             Cells   Area (um2)  Util. (%)  Setup WC  TNS WC  Setup BC  TNS BC  Hold  DRC  Unrouted  Result
-===============  ======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
-``dbl_ingress``  49,526  10,008      45.3       25.6      0.0     1077.0    0.0     37.3  0    0         met
-``dbl_idx``      5,592   849         43.6       755.7     0.0     1400.8    0.0     28.8  0    0         met
-``dbl_tag``      37,832  14,160      42.7       77.1      0.0     834.9     0.0     29.4  0    0         met
-``dbl_repl``     17,174  4,965       49.5       192.7     0.0     882.3     0.0     26.0  307  0         missed
-``dbl_mshr``     75,655  11,411      45.3       253.4     0.0     923.8     0.0     34.7  0    0         met
-``dbl_csr``      12,011  1,786       46.6       855.4     0.0     1365.3    0.0     37.7  0    0         met
-===============  ======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
+===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
+Unit             RTL          Cells    Area (um2)  Util. (%)  Setup WC  TNS WC  Setup BC  TNS BC  Hold  DRC  Unrouted  Result
+===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
+``dbl_ingress``  ``92edb31``  62,297   11,897      46.1       354.6     0.0     998.6     0.0     33.3  0    0         met
+``dbl_idx``      ``92edb31``  5,680    858         43.6       799.6     0.0     1428.4    0.0     32.5  0    0         met
+``dbl_tag``      ``92edb31``  47,558   15,282      42.8       159.3     0.0     860.4     0.0     33.5  0    0         met
+``dbl_repl``     ``92edb31``  18,205   5,080       49.2       179.2     0.0     904.8     0.0     19.8  0    0         met
+``dbl_mshr``     ``92edb31``  105,775  16,191      47.3       98.0      0.0     878.4     0.0     34.2  0    0         met
+``dbl_data``     ``92edb31``  43,974   57,420      42.5       35.8      0.0     798.5     0.0     18.8  0    0         met
+``dbl_csr``      ``92edb31``  12,037   1,792       46.4       807.7     0.0     1341.9    0.0     40.2  0    0         met
+===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
 
 .. pnr-table-end
-
-The runs of this table were made on the RTL before the registered tracker
-reserve of section 5.
-
-``dbl_repl`` and ``dbl_data`` miss sign-off on router DRC alone. Every
-violation lies at the pin edge of a ``fakeregfile_128x64`` macro, between
-the wire into a pin and the end of a supply rail of the macro, which stops
-0.024 um from the pin column (``fakeregfile_64x64`` leaves 0.072 um and
-routes clean). In both runs of ``dbl_repl`` the macros with violations were
-exactly those whose pin column is crossed by an M5 track (x offset 0.012 um,
-pitch 0.048 um), where the router drops a via into the pin. A macro placed
-with its pins between two M5 tracks routed clean. The fix is to place these
-macros on that grid, or to take an abstract with the rails pulled back from
-the pins, and it is not yet made.
 
 7.4 Outputs
 -----------
@@ -450,6 +468,8 @@ File                                     Contents
 ``signoff/NAME.synth.v``                 Synthesized netlist of the last pass
 ``signoff/NAME.routed.v``                Routed netlist of the last pass (also
                                          ``.def``, ``.sdc``, ``.spef``)
+``rtl_commit``, ``signoff/rtl_commit``   RTL commit of the last run and of the
+                                         last pass
 =======================================  ======================================
 
 8. Equivalence and Gate-Level Simulation
@@ -460,10 +480,12 @@ routed units (``dbl_idx``, ``dbl_tag``, ``dbl_ingress``, ``dbl_mshr`` and
 ``dbl_csr``) were proved equal to the RTL of each unit. The synthesized
 netlist also ran one top-level test from unknown register values with the
 ASAP7 cell models. These runs are outside CI, and ``tools/README.rst`` gives
-the tool behind each step. Like the layouts of section 7, they were run on
-the RTL before the miss entries, the admission and turn changes, the key
-schedule and the split of ``dbl_tag`` and ``dbl_repl``. On this release's
-RTL, ``make gls`` was repeated and passes (section 8.4), and
+the tool behind each step. They were run on the RTL before the miss entries,
+the admission and turn changes, the key schedule and the split of
+``dbl_tag`` and ``dbl_repl``. The layouts of section 7 have since been run
+again on this release's RTL, and all seven units, ``dbl_repl`` and
+``dbl_data`` among them, now have routed netlists for the unit proofs. On
+this release's RTL, ``make gls`` was repeated and passes (section 8.4), and
 ``make eqcheck-slice`` ended without an answer after 949 s (exit 2): the
 checker found no partner in the netlist for 659 registers of the RTL and
 compared 16 points only in part. Its cause was not found.
