@@ -484,19 +484,22 @@ the signal nets that have no wire.
 RTL gives the last commit that changed ``rtl/`` when the unit was
 synthesized for its run, which ``make pnr`` records in
 ``build/pnr/NAME/rtl_commit``. A run from RTL with local changes is marked
-``-dirty`` there. Every unit of the table was laid out from this release's
-RTL and meets sign-off.
+``-dirty`` there. Every unit of the table meets sign-off. ``dbl_ingress``
+and ``dbl_mshr`` were laid out from the newest RTL, and the other five from
+the RTL before the change of the read issue. Those five were synthesized
+again from the newest RTL, as their layout runs were, and each netlist was
+byte for byte the one that was laid out.
 
 .. pnr-table-start
 
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
 Unit             RTL          Cells    Area (um2)  Util. (%)  Setup WC  TNS WC  Setup BC  TNS BC  Hold  DRC  Unrouted  Result
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
-``dbl_ingress``  ``92edb31``  62,297   11,897      46.1       354.6     0.0     998.6     0.0     33.3  0    0         met
+``dbl_ingress``  ``7a02ce7``  61,974   11,836      45.9       324.2     0.0     971.1     0.0     29.8  0    0         met
 ``dbl_idx``      ``92edb31``  5,680    858         43.6       799.6     0.0     1428.4    0.0     32.5  0    0         met
 ``dbl_tag``      ``92edb31``  47,558   15,282      42.8       159.3     0.0     860.4     0.0     33.5  0    0         met
 ``dbl_repl``     ``92edb31``  18,205   5,080       49.2       179.2     0.0     904.8     0.0     19.8  0    0         met
-``dbl_mshr``     ``92edb31``  105,775  16,191      47.3       98.0      0.0     878.4     0.0     34.2  0    0         met
+``dbl_mshr``     ``7a02ce7``  106,655  15,942      46.1       72.1      0.0     861.5     0.0     34.3  0    0         met
 ``dbl_data``     ``92edb31``  43,974   57,420      42.5       35.8      0.0     798.5     0.0     18.8  0    0         met
 ``dbl_csr``      ``92edb31``  12,037   1,792       46.4       807.7     0.0     1341.9    0.0     40.2  0    0         met
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
