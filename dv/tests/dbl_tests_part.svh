@@ -750,6 +750,14 @@ endtask
 // Domain moved between partitions with requests queued
 // -----------------------------------------------------------------------------
 
+// A maximum of one tracker still lets a partition hold
+// 1 + MISS_ENTRIES - TRACKERS miss entries. The queued requests must all be
+// accepted before the domain moves, so they fit in the pool beside the reads
+// (4 at the formal size).
+localparam int MOVE_BLOCKERS  = 1 + SPEC_MISS_ENTRIES - TRACKERS;
+localparam int MOVE_POOL_ROOM = POOL_SLOTS - WALK_SLOTS - MOVE_BLOCKERS;
+localparam int MOVE_QUEUED    = (MOVE_POOL_ROOM < 10) ? MOVE_POOL_ROOM : 10;
+
 function ref_req move_request(ref_addr_t addrs[$]);
   ref_addr_t a;
   a = addrs[$urandom_range(addrs.size() - 1)];
@@ -811,9 +819,15 @@ task test_domain_move();
       addrs.push_back(rand_addr());
       owner[addrs[i]] = 8'd1;
     end
-    send(mk(REF_READ, rand_addr(), 8'd1));
+
+    // Reads of other lines take every miss entry the partition may hold and
+    // wait for its one tracker, and the requests behind them stay queued
+    // until the domain moves
+    for (int i = 0; i < MOVE_BLOCKERS; i++) begin
+      send(mk(REF_READ, rand_addr(), 8'd1));
+    end
     prior.delete();
-    for (int i = 0; i < 10; i++) begin
+    for (int i = 0; i < MOVE_QUEUED; i++) begin
       r = move_request(addrs);
       prior.push_back(r);
       send(r);
@@ -1924,7 +1938,33 @@ function bit empty_batch(int round, ref_dom_t dom, ref_dom_t other, ref_addr_t x
   // Four trackers at the formal size: a fifth request would wait for a credit,
   // and admission could then reorder the two partitions' installs
   if (TRACKERS > 4) q.push_back(mk(REF_WRITE, fresh_addr(other), other, rand_line()));
-  return !batch_may_lock(q, 1);
+  return !batch_may_lock(q, 1) && full_write_stable(q);
+endfunction
+
+// A full-line Write M holds its entry only until its data is written, which
+// can come before or after a later miss of the batch is decided. Its entry is
+// then a conflict candidate of that miss or not (section 5.7), so the later
+// predictions must be the same both ways.
+function bit full_write_stable(ref_req q[$]);
+  ref_model freed;
+  ref_model held;
+  ref_pred pm;
+  ref_pred pf;
+  ref_pred ph;
+  if (q[0].op != REF_WRITE || !q[0].full_line()) return 1;
+  freed = new model;
+  pm = freed.predict(q[0]);
+  if (!pm.install) return 1;
+  held = new freed;
+  held.hold_entry(pm.entry, 1);
+  for (int k = 1; k < q.size(); k++) begin
+    pf = freed.predict(q[k]);
+    ph = held.predict(q[k]);
+    if (pf.install != ph.install || pf.uncached != ph.uncached || pf.entry != ph.entry ||
+        pf.conflict != ph.conflict || pf.outputs != ph.outputs)
+      return 0;
+  end
+  return 1;
 endfunction
 
 function bit in_sets(ref_req r, int s0, int s1);
