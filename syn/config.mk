@@ -74,4 +74,11 @@ export SETUP_SLACK_MARGIN = 0
 # ------------------------------------------------------------------------------
 
 export PRE_CTS_TCL          = $(DESIGN_DIR)/reset_timing.tcl
+
+# The hold repair of dbl_data reaches the flow's buffer limit with its input
+# paths still failing, so a second pass with a larger budget follows the
+# clock tree.
+ifeq ($(DESIGN_NAME),dbl_data)
+export POST_CTS_TCL         = $(DESIGN_DIR)/hold_repair.tcl
+endif
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl
