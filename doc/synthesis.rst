@@ -422,6 +422,9 @@ Variable                   Value                   Use
 ``SETUP_SLACK_MARGIN``     0 ps
 ``PRE_CTS_TCL``            ``reset_timing.tcl``    Reset timed from the clock
                                                    tree on (section 7.1)
+``POST_CTS_TCL``           ``hold_repair.tcl``     Second hold repair of
+                                                   ``dbl_data``, with up to 40 %
+                                                   more cells as buffers
 ``POST_MACRO_PLACE_TCL``   ``macro_pin_grid.tcl``  Pin columns of the macros of
                                                    ``dbl_repl`` and ``dbl_data``
                                                    set midway between two M5
@@ -442,23 +445,22 @@ placement, so that its pin column lies midway between two M5 tracks. The
 other units route clean without it and do not use it.
 
 The table below gives the layout runs of the two units with these macros.
-The last run of each is the one of section 7.3.
 
-============  ============  ==============  =================  ==========
-Unit          RTL           Halo (x, y)     Pin columns        Violations
-============  ============  ==============  =================  ==========
-``dbl_repl``  earlier       2 um, 2 um      as placed          636
-``dbl_repl``  earlier       6 um, 2 um      as placed          307
-``dbl_repl``  this release  6 um, 2 um      as placed          880
-``dbl_repl``  this release  6 um, 2 um      between M5 tracks  0
-``dbl_data``  earlier       2 um, 2 um      as placed          638
-``dbl_data``  earlier       6 um, 2 um      as placed          3,032
-``dbl_data``  this release  2 um, 2 um      as placed          638
-``dbl_data``  this release  2 um, 2 um      between M5 tracks  0
-============  ============  ==============  =================  ==========
+============  ===========  ==============  =================  ==========
+Unit          RTL          Halo (x, y)     Pin columns        Violations
+============  ===========  ==============  =================  ==========
+``dbl_repl``  earlier      2 um, 2 um      as placed          636
+``dbl_repl``  earlier      6 um, 2 um      as placed          307
+``dbl_repl``  ``92edb31``  6 um, 2 um      as placed          880
+``dbl_repl``  ``92edb31``  6 um, 2 um      between M5 tracks  0
+``dbl_data``  earlier      2 um, 2 um      as placed          638
+``dbl_data``  earlier      6 um, 2 um      as placed          3,032
+``dbl_data``  ``92edb31``  2 um, 2 um      as placed          638
+``dbl_data``  ``92edb31``  2 um, 2 um      between M5 tracks  0
+============  ===========  ==============  =================  ==========
 
 The run of ``dbl_data`` with the 6 um halo was stopped after three rounds of
-the router. In the runs on this release's RTL without the move, both units
+the router. In the runs of ``92edb31`` without the move, both units
 stopped at extraction on the shorts that the router left. In ``dbl_repl``,
 870 of the 880 violations were on M4 at the pin columns of the three macros
 whose column an M5 track crossed (``u_count.u_dom_count`` row 0 and
@@ -467,7 +469,23 @@ whose column an M5 track crossed (``u_count.u_dom_count`` row 0 and
 none. In ``dbl_data``, 615 of the 638 violations sat at the pin column that
 columns 3 and 7 of the response buffer (``u_rsp.u_buf``) share at
 x = 349.3 um, 2.3 um from the back of its column 0, and 16 in one spot
-between macro corners near (291, 190) um.
+between macro corners near (291, 190) um. Every later run of the two units
+with the move left no violation.
+
+Most of the hold repair falls on paths from the input ports, because their
+minimum input delay is 50 ps while the clock reaches the registers of a
+large unit several hundred ps after the port (570 ps at ``u_cmdq.mem_r`` in
+``dbl_data``). The hold repair of the flow stops at its default buffer
+count. On RTL ``5a1fac3``, ``dbl_data`` reached that count in both of
+its repair passes and was left with a hold slack of -312.4 ps at WC and
+-175.3 ps at BC (TNS -51,301 ps and -17,780 ps), on paths such as
+``i_trk_cmd`` to ``u_cmdq.mem_r``. ``syn/hold_repair.tcl`` therefore repairs
+the hold of ``dbl_data`` once more after the clock tree, with a budget of
+40 % of the cells, and ``dbl_data`` then met hold. The hold buffers also sit
+on the setup paths from the same ports. On the same RTL, ``dbl_repl``
+missed setup by 10.9 ps at WC from ``i_part_bitmap`` to the draw counts
+(``u_draw.count_r``), through hold buffers of that input. It met setup with
+192.8 ps to spare on the RTL of this release, with no change of settings.
 
 7.3 Results
 -----------
@@ -484,23 +502,22 @@ the signal nets that have no wire.
 RTL gives the last commit that changed ``rtl/`` when the unit was
 synthesized for its run, which ``make pnr`` records in
 ``build/pnr/NAME/rtl_commit``. A run from RTL with local changes is marked
-``-dirty`` there. Every unit of the table meets sign-off. ``dbl_ingress``
-and ``dbl_mshr`` were laid out from the newest RTL, and the other five from
-the RTL before the change of the read issue. Those five were synthesized
-again from the newest RTL, as their layout runs were, and each netlist was
-byte for byte the one that was laid out.
+``-dirty`` there. Every unit of the table meets sign-off. Six units were
+laid out from the RTL of this release (``1be8ff8``). ``dbl_csr`` was laid
+out from ``92edb31``, and synthesized again from ``1be8ff8`` as its layout
+run was, its netlist was byte for byte the one that was laid out.
 
 .. pnr-table-start
 
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
 Unit             RTL          Cells    Area (um2)  Util. (%)  Setup WC  TNS WC  Setup BC  TNS BC  Hold  DRC  Unrouted  Result
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
-``dbl_ingress``  ``7a02ce7``  61,974   11,836      45.9       324.2     0.0     971.1     0.0     29.8  0    0         met
-``dbl_idx``      ``92edb31``  5,680    858         43.6       799.6     0.0     1428.4    0.0     32.5  0    0         met
-``dbl_tag``      ``92edb31``  47,558   15,282      42.8       159.3     0.0     860.4     0.0     33.5  0    0         met
-``dbl_repl``     ``92edb31``  18,205   5,080       49.2       179.2     0.0     904.8     0.0     19.8  0    0         met
-``dbl_mshr``     ``7a02ce7``  106,655  15,942      46.1       72.1      0.0     861.5     0.0     34.3  0    0         met
-``dbl_data``     ``92edb31``  43,974   57,420      42.5       35.8      0.0     798.5     0.0     18.8  0    0         met
+``dbl_ingress``  ``1be8ff8``  62,369   11,976      46.3       219.9     0.0     894.6     0.0     34.2  0    0         met
+``dbl_idx``      ``1be8ff8``  5,635    857         43.6       831.8     0.0     1430.7    0.0     30.4  0    0         met
+``dbl_tag``      ``1be8ff8``  47,626   15,100      42.3       226.9     0.0     893.8     0.0     36.3  0    0         met
+``dbl_repl``     ``1be8ff8``  18,211   5,101       49.4       192.8     0.0     882.8     0.0     27.2  0    0         met
+``dbl_mshr``     ``1be8ff8``  110,019  15,793      44.3       137.2     0.0     889.5     0.0     32.4  0    0         met
+``dbl_data``     ``1be8ff8``  43,974   58,131      43.0       106.8     0.0     835.2     0.0     22.3  0    0         met
 ``dbl_csr``      ``92edb31``  12,037   1,792       46.4       807.7     0.0     1341.9    0.0     40.2  0    0         met
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
 
