@@ -504,8 +504,8 @@ synthesized for its run, which ``make pnr`` records in
 ``build/pnr/NAME/rtl_commit``. A run from RTL with local changes is marked
 ``-dirty`` there. Every unit of the table meets sign-off. Six units were
 laid out from the RTL of this release (``1be8ff8``). ``dbl_csr`` was laid
-out from ``92edb31``, and synthesized again from ``1be8ff8`` as its layout
-run was, its netlist was byte for byte the one that was laid out.
+out from ``92edb31``. Synthesized again from ``1be8ff8`` as its layout run
+was, it gave byte for byte the netlist that was laid out.
 
 .. pnr-table-start
 
