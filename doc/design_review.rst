@@ -219,8 +219,11 @@ The table below lists the findings.
        a freed entry goes to a waiting walker operation first and otherwise
        to the waiting request decided first (interface specification,
        section 8.5).
-     - ``t3_wbb_wait_bound``: passes, longest wait 698 cycles from the
-       decision against a bound of 767
+     - ``t3_wbb_wait_bound`` (formal size and 128 KB): fails, listed.
+       Every request that waits is granted its replay, but 17 of 298 waits
+       at the formal size exceed the bound of section 8.5 by up to 10
+       cycles, and 118 of 1,484 at 128 KB by up to 25, because an entry is
+       held about ``T_w + 25`` cycles
    * - T4
      - Requests waiting to retry keep their response room, so a partition
        that sends only hits waits for room held by other partitions.
@@ -413,7 +416,9 @@ lists the findings.
        less one (interface specification, section 8.2).
      - ``v3_tracker_min`` (formal size and 128 KB): the tracker rule holds
        at every AR, but an idle read presents its AR 5 to 6 cycles after
-       its decision against the two of section 8.2, listed. Formal: FORMALV3
+       its decision against the two of section 8.2, listed. Formal:
+       ``a_quota_no_starve`` proved by induction on the read issue unit at
+       the formal size (``quota_starve``)
    * - V4
      - A partition streams dirty write misses, so a miss entry always waits
        for a write-back entry. A walker operation on a removed region never
@@ -426,6 +431,8 @@ lists the findings.
        ``a2_walk_wbb_first`` (formal size and 128 KB): pass. The walk
        beside a full buffer took 566 cycles against a bound of 808 at the
        formal size and 8,810 against 52,116 at 128 KB.
+       ``wbb_walker_first`` (formal size and 128 KB) passes, with the entry
+       freed next carrying the walked line in every round.
    * - V5
      - With the buffer full an entry is held from its hand-off through the
        waiting miss's replay, so all-dirty misses run near 0.2 lines per
