@@ -348,7 +348,7 @@ is such a path.
 7. Layout
 =========
 
-The 128 KB build has about 296,000 cells, far past the 40,000 cells that the
+The 128 KB build has about 300,000 cells, far past the 40,000 cells that the
 layout flow takes as one block, so it is laid out unit by unit. Each of the
 seven units is synthesized from ``rtl/dbl_layout.f`` with itself as the top,
 with the script, libraries and constraints of ``make synth-layout``. The stock
