@@ -62,6 +62,9 @@ if args.stages and not os.path.isdir(args.stages):
 # Reference
 # ------------------------------------------------------------------------------
 
+# Findings of the reference that leave a value of the RTL open
+OPEN_KINDS = ("x", "undriven", "full_case", "parallel_case")
+
 
 def write_reference():
     ref = os.path.join(inputs, "ref.v")
@@ -76,9 +79,11 @@ def write_reference():
         verdict(1, f"FAIL, no reference (exit {rc}), see {work}/ref.log")
 
     with open(os.path.join(inputs, "ref.findings")) as f:
-        kinds = {line.split(" ", 1)[0] for line in f}
+        findings = [line.rstrip("\n") for line in f]
+    kinds = {line.split(" ", 1)[0] for line in findings}
     if "stop" in kinds:
         verdict(1, f"FAIL, the reference was stopped, see {inputs}/ref.findings")
+    return [line for line in findings if line.split(" ", 1)[0] in OPEN_KINDS]
 
 
 # ------------------------------------------------------------------------------
@@ -86,12 +91,13 @@ def write_reference():
 # ------------------------------------------------------------------------------
 
 # A netlist as golden is read through the cell libraries, as the candidate is.
+open_values = []
 if args.golden_netlist:
     shutil.copyfile(args.golden_netlist, os.path.join(inputs, "golden.v"))
     golden = ["in/golden.v"]
     candidate = ["in/net.v"]
 else:
-    write_reference()
+    open_values = write_reference()
     golden = ["in/ref.v", "in/ref.v.boxes"]
     candidate = ["in/net.v", "in/ref.v.boxes"]
 shutil.copyfile(args.netlist, os.path.join(inputs, "net.v"))
@@ -111,7 +117,6 @@ job = [
     f"verilog_design2_top: '{args.netlist_top or args.top}'",
     f"liberty_files: {quoted(os.path.realpath(lib) for lib in args.lib)}",
     "mode: replace",
-    "golden_x: free",
     f"clock: ['{args.clock}']",
     f"budget_wall_s: {args.budget}",
     f"threads: {args.threads}",
@@ -120,6 +125,17 @@ job = [
 ]
 if not args.golden_netlist:
     job.append("coarse_cells: true")
+
+# An x of the reference (a read past the end of the 40 miss-entry arrays, a
+# case without a default) is taken as a don't care. Under golden_x: free the
+# netlist has to agree with every value of that x, and the slice proof ends
+# without an answer.
+if open_values:
+    job.append("golden_x: dont_care")
+    with open(os.path.join(work, "open_values.txt"), "w") as f:
+        f.write("\n".join(open_values) + "\n")
+else:
+    job.append("golden_x: free")
 if args.stages:
     job.append("hints: ['in/stages']")
 if args.ignore_cell:
@@ -144,6 +160,9 @@ elapsed = time.time() - start
 meaning = {0: "equivalent", 1: "not equivalent", 2: "no answer", 3: "netlist refused",
            4: "job, library or reference refused", 5: "could not run", 124: "time-out"}
 text = meaning.get(rc, "unexpected exit")
+note = ""
+if open_values:
+    note = f", x of the RTL as don't care ({len(open_values)} findings in open_values.txt)"
 if rc == 0:
-    verdict(0, f"pass, {text} in {elapsed:.0f} s, see {work}/run.log")
+    verdict(0, f"pass, {text} in {elapsed:.0f} s{note}, see {work}/run.log")
 verdict(1, f"FAIL, {text} (exit {rc}) after {elapsed:.0f} s, see {work}/run.log")
