@@ -162,7 +162,8 @@ meaning = {0: "equivalent", 1: "not equivalent", 2: "no answer", 3: "netlist ref
 text = meaning.get(rc, "unexpected exit")
 note = ""
 if open_values:
-    note = f", x of the RTL as don't care ({len(open_values)} findings in open_values.txt)"
+    count = len(open_values)
+    note = f", x of the RTL as don't care ({count} finding{'s' if count > 1 else ''} in open_values.txt)"
 if rc == 0:
     verdict(0, f"pass, {text} in {elapsed:.0f} s{note}, see {work}/run.log")
 verdict(1, f"FAIL, {text} (exit {rc}) after {elapsed:.0f} s, see {work}/run.log")
