@@ -455,18 +455,13 @@ File                                     Contents
 8. Equivalence and Gate-Level Simulation
 ========================================
 
-The 128 KB build was proved equal to its RTL after synthesis, and five
-routed units (``dbl_idx``, ``dbl_tag``, ``dbl_ingress``, ``dbl_mshr`` and
-``dbl_csr``) were proved equal to the RTL of each unit. The synthesized
-netlist also ran one top-level test from unknown register values with the
-ASAP7 cell models. These runs are outside CI, and ``tools/README.rst`` gives
-the tool behind each step. Like the layouts of section 7, they were run on
-the RTL before the miss entries, the admission and turn changes, the key
-schedule and the split of ``dbl_tag`` and ``dbl_repl``. On this release's
-RTL, ``make gls`` was repeated and passes (section 8.4), and
-``make eqcheck-slice`` ended without an answer after 949 s (exit 2): the
-checker found no partner in the netlist for 659 registers of the RTL and
-compared 16 points only in part. Its cause was not found.
+The synthesized 128 KB build and the seven routed units were proved equal to
+their RTL, and the synthesized netlist ran one top-level test from unknown
+register values with the ASAP7 cell models. These runs are outside CI, and
+``tools/README.rst`` gives the tool behind each step. They were run on the
+RTL of commit 92edb31, which ``main`` carried as 09216fe, and the layouts
+proved are those of section 7 on the same RTL. Sections 8.3 and 8.4 give the
+results.
 
 8.1 Macro Models
 ----------------
@@ -567,62 +562,65 @@ A proof passes only when the equivalence checker exits with 0. Registers are
 compared free (not one to one), from any power-up state of the netlist that
 the RTL can also take, and every macro is a black box compared at its pins.
 
+Where the RTL reads an unknown value, the netlist may give any value in its
+place (an x of the RTL is a don't care). The RTL of the 128 KB build reads x
+in two kinds of place: the default of case selections that have none, and the
+reads indexed by a miss-entry number in ``dbl_mshr``. With 40 miss entries a
+6-bit index can pass the end of an entry array, and the RTL reads x there.
+There are 18 such reads, in ``dbl_mshr_ent``, ``dbl_mshr_step``,
+``dbl_mshr_chain`` and ``dbl_mshr_retire``. Every index that reaches them
+stays below 40 by construction or by the assertion ``a_ent_range`` of
+``dbl_mshr``, so the value read past the end is never used. Note that the
+proof would not find a fault that let such an index pass 39. That is left to
+the assertion.
+
 The slice proof takes the netlist of a second synthesis run of the 128 KB
 build with the same script and settings, which also writes the inner stages
-of synthesis as hints for the proof. That netlist was byte for byte the one
-of ``make synth-layout``. Each routed unit is proved in two steps. The unit
-is synthesized again as the top, as its layout run did, with the stages, and
-the netlist must be byte for byte the one that layout started from. The RTL
-is proved against that netlist with the stages as hints, and that netlist
-against the routed one. A direct proof of the routed ``dbl_ingress`` against
-its RTL without hints was still open after 30 minutes and was stopped.
+of synthesis as hints for the proof. The netlist does not change with the
+stages. Each routed unit is proved in two steps. The unit is synthesized
+again as the top, as its layout run did, with the stages, and the netlist
+must be byte for byte the one that layout started from. The RTL is proved
+against that netlist with the stages as hints, and that netlist against the
+routed one.
 
-The table below gives the proofs that were run by ``make eqcheck-slice`` and
-``make eqcheck-units``, at two threads on a heavily shared machine, with
-their wall time. ``dbl_repl`` and ``dbl_data`` had no routed netlist, because their
-layouts had not passed, so their proofs failed for want of input.
+The table below gives the proofs run by ``make eqcheck-slice`` and
+``make eqcheck-unit-NAME`` on the RTL of commit 92edb31, at two threads on a
+shared machine, with their wall time. Each unit row gives the RTL against the
+unit synthesis first and the unit synthesis against the routed netlist
+second.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 44 12 24
+===============  =====================================  ====  ==========
+Proof            Netlist                                Exit  Wall time
+===============  =====================================  ====  ==========
+128 KB slice     295,531 cells, 78 macros, synthesized  0     227 s
+``dbl_idx``      5,680 cells, routed                    0, 0  4 s, 2 s
+``dbl_csr``      12,037 cells, routed                   0, 0  12 s, 2 s
+``dbl_tag``      47,558 cells, 24 macros, routed        0, 0  27 s, 6 s
+``dbl_ingress``  62,297 cells, 10 macros, routed        0, 0  44 s, 11 s
+``dbl_repl``     18,205 cells, 6 macros, routed         0, 0  16 s, 4 s
+``dbl_data``     43,974 cells, 31 macros, routed        0, 0  22 s, 5 s
+``dbl_mshr``     105,775 cells, 7 macros, routed        0, 0  63 s, 9 s
+===============  =====================================  ====  ==========
 
-   * - Proof
-     - Netlist
-     - Exit
-     - Wall time
-   * - 128 KB slice
-     - Synthesized, 241,236 cells, 78 macros
-     - 0
-     - 122 s (4 min with the synthesis)
-   * - ``dbl_idx``
-     - Unit synthesis, then routed
-     - 0, 0
-     - 8 s, 3 s
-   * - ``dbl_tag``
-     - Unit synthesis, then routed
-     - 0, 0
-     - 28 s, 5 s
-   * - ``dbl_ingress``
-     - Unit synthesis, then routed
-     - 0, 0
-     - 49 s, 22 s
-   * - ``dbl_mshr``
-     - Unit synthesis, then routed
-     - 0, 0
-     - 2,954 s, 28 s
-   * - ``dbl_csr``
-     - Unit synthesis, then routed
-     - 0, 0
-     - 22 s, 8 s
-   * - ``dbl_repl``, ``dbl_data``
-     - no routed netlist
-     - not run
-     - 
+The cell counts of the units are those of the unit synthesis. Each unit run
+took between 8 s and 133 s with its synthesis, and the slice run took 332 s
+with its synthesis (105 s).
 
-The proof of ``dbl_mshr`` against its RTL used 82% of its 3,600 s budget
-while the machine carried several times its core count in load, and an
-earlier proof of ``dbl_ingress`` took 674 s and one of the slice 320 s under
-the same load, so the times vary widely.
+Before the don't-care rule, the slice proof on this RTL ended without an
+answer after 949 s (exit 2), with 659 register bits of the RTL reported
+without a partner in the netlist. Those bits are not the cause. They are the
+bits that synthesis removed as constant or unread (620, most of them in
+``u_repl``) or merged with an equal bit (62), and the stage files name each
+of them. The netlist of the earlier RTL had 600 register bits fewer than its
+reference, and that proof passed. The stage files also matched the netlist.
+What the miss-entry change brought in is the x of the reads past the end of
+the entry arrays. The proof then asked the netlist to agree with every value
+of such an x. From a power-up state with an index past the end, the netlist
+gives one value where the RTL allows any, so the steps from the RTL to the
+netlist could not be closed. With the x taken as a don't care, the same
+netlist and stage files passed in 309 s. A second try that kept the x
+strict and proved from reset (``i_rst_n`` low for one cycle) was ended by a
+termination signal from outside the run after 1,141 s, and gave no verdict.
 
 ``make eqcheck`` runs both the slice proof (``make eqcheck-slice``) and the
 unit proofs (``make eqcheck-units``), and fails when any of them fails or
@@ -643,7 +641,7 @@ the first edge with reset released. The control outputs are ``o_req_ready``,
 ``o_axi_arvalid``, ``o_axi_rready``, ``o_apb_pready``, ``o_apb_pslverr`` and
 ``o_irq``.
 
-The table below gives the result of the run on this release's RTL.
+The table below gives the result of the run on the RTL of commit 92edb31.
 
 =================================  ========================================
 Figure                             Result
@@ -652,7 +650,7 @@ Exit status                        0, test passed
 Cycles                             10,355
 Responses checked                  1,834
 Cycles with an unknown control     1 in reset, 0 after its release
-Wall time                          29 s (after synthesis)
+Wall time                          28 s (after synthesis)
 =================================  ========================================
 
 The netlist has no internal names of the RTL, so the testbench built with
