@@ -360,6 +360,8 @@ eqcheck-unit-%: FORCE
 	  test -s $$file || { echo "eqcheck $*: FAIL, no $$file"; exit 1; }; \
 	done; \
 	rm -rf $$dir && mkdir -p $$dir; \
+	echo "eqcheck $*: layout of RTL $$(cat $$layout/rtl_commit 2>/dev/null || echo unknown)," \
+	  "this tree's RTL $$(git log -1 --format=%h --abbrev=7 -- rtl)"; \
 	echo "eqcheck $*: synthesis, see $$dir/synth.log"; \
 	SYN_TOP=$* SYN_FLIST=$(LAYOUT_LIST) SYN_SDC=syn/dbl_top.sdc SYN_OUT=$$dir \
 	  SYN_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(SYNTH_DONT_USE)" \
