@@ -512,10 +512,10 @@ File                                     Contents
 The synthesized 128 KB build and the seven routed units were proved equal to
 their RTL, and the synthesized netlist ran one top-level test from unknown
 register values with the ASAP7 cell models. These runs are outside CI, and
-``tools/README.rst`` gives the tool behind each step. They were run on the
-RTL of commit 92edb31, which ``main`` carried as 09216fe, and the layouts
-proved are those of section 7 on the same RTL. Sections 8.3 and 8.4 give the
-results.
+``tools/README.rst`` gives the tool behind each step. The RTL is named below
+by the last commit that changed ``rtl/``. The last runs were made on RTL
+7a02ce7, which ``main`` carried as 06931f2, and sections 8.3 and 8.4 give
+their results.
 
 8.1 Macro Models
 ----------------
@@ -638,35 +638,39 @@ against that netlist with the stages as hints, and that netlist against the
 routed one.
 
 The table below gives the proofs run by ``make eqcheck-slice`` and
-``make eqcheck-unit-NAME`` on the RTL of commit 92edb31, at two threads on a
-shared machine, with their wall time. Each unit row gives the RTL against the
-unit synthesis first and the unit synthesis against the routed netlist
-second.
+``make eqcheck-unit-NAME``, at two threads on a shared machine, with their
+wall time. Each unit row gives the RTL against the unit synthesis first and
+the unit synthesis against the routed netlist second. The cell counts of the
+units are those of the unit synthesis.
 
-===============  =====================================  ====  ==========
-Proof            Netlist                                Exit  Wall time
-===============  =====================================  ====  ==========
-128 KB slice     295,531 cells, 78 macros, synthesized  0     227 s
-``dbl_idx``      5,680 cells, routed                    0, 0  4 s, 2 s
-``dbl_csr``      12,037 cells, routed                   0, 0  12 s, 2 s
-``dbl_tag``      47,558 cells, 24 macros, routed        0, 0  27 s, 6 s
-``dbl_ingress``  62,297 cells, 10 macros, routed        0, 0  44 s, 11 s
-``dbl_repl``     18,205 cells, 6 macros, routed         0, 0  16 s, 4 s
-``dbl_data``     43,974 cells, 31 macros, routed        0, 0  22 s, 5 s
-``dbl_mshr``     105,775 cells, 7 macros, routed        0, 0  63 s, 9 s
-===============  =====================================  ====  ==========
+===============  =======  ========================  ====  ==========
+Proof            RTL      Netlist                   Exit  Wall time
+===============  =======  ========================  ====  ==========
+128 KB slice     92edb31  295,531 cells, 78 macros  0     227 s
+128 KB slice     7a02ce7  298,521 cells, 78 macros  0     261 s
+``dbl_idx``      7a02ce7  5,680 cells               0, 0  5 s, 1 s
+``dbl_csr``      7a02ce7  12,037 cells              0, 0  12 s, 2 s
+``dbl_tag``      7a02ce7  47,558 cells, 24 macros   0, 0  21 s, 5 s
+``dbl_ingress``  7a02ce7  61,974 cells, 10 macros   0, 0  28 s, 7 s
+``dbl_repl``     7a02ce7  18,205 cells, 6 macros    0, 0  11 s, 3 s
+``dbl_data``     7a02ce7  43,974 cells, 31 macros   0, 0  16 s, 2 s
+``dbl_mshr``     7a02ce7  106,655 cells, 7 macros   0, 0  50 s, 14 s
+===============  =======  ========================  ====  ==========
 
-The cell counts of the units are those of the unit synthesis. Each unit run
-took between 8 s and 133 s with its synthesis, and the slice run took 332 s
-with its synthesis (105 s).
+The layouts of ``dbl_ingress`` and ``dbl_mshr`` were made from RTL 7a02ce7.
+The other five were made from RTL 92edb31, and the synthesis of each from RTL
+7a02ce7 gave the same netlist byte for byte, so the proof holds for both. All
+seven units also passed both steps on RTL 92edb31 with the layouts of that
+RTL. Each unit run took between 9 s and 133 s with its synthesis, and a slice
+run 6 to 7 minutes with its synthesis and the gate-level test.
 
-Before the don't-care rule, the slice proof on this RTL ended without an
+Before the don't-care rule, the slice proof on RTL 92edb31 ended without an
 answer after 949 s (exit 2), with 659 register bits of the RTL reported
 without a partner in the netlist. Those bits are not the cause. They are the
 bits that synthesis removed as constant or unread (620, most of them in
 ``u_repl``) or merged with an equal bit (62), and the stage files name each
-of them. The netlist of the earlier RTL had 600 register bits fewer than its
-reference, and that proof passed. The stage files also matched the netlist.
+of them. The netlist of the RTL before the miss entries had 600 register bits
+fewer than its reference, and that proof passed. The stage files also matched the netlist.
 What the miss-entry change brought in is the x of the reads past the end of
 the entry arrays. The proof then asked the netlist to agree with every value
 of such an x. From a power-up state with an index past the end, the netlist
@@ -695,7 +699,8 @@ the first edge with reset released. The control outputs are ``o_req_ready``,
 ``o_axi_arvalid``, ``o_axi_rready``, ``o_apb_pready``, ``o_apb_pslverr`` and
 ``o_irq``.
 
-The table below gives the result of the run on the RTL of commit 92edb31.
+The table below gives the result of the run on RTL 7a02ce7. The run on RTL
+92edb31 gave the same figures in 28 s.
 
 =================================  ========================================
 Figure                             Result
@@ -704,7 +709,7 @@ Exit status                        0, test passed
 Cycles                             10,355
 Responses checked                  1,834
 Cycles with an unknown control     1 in reset, 0 after its release
-Wall time                          28 s (after synthesis)
+Wall time                          20 s (after synthesis)
 =================================  ========================================
 
 The netlist has no internal names of the RTL, so the testbench built with
