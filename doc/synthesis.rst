@@ -509,13 +509,14 @@ File                                     Contents
 8. Equivalence and Gate-Level Simulation
 ========================================
 
-The synthesized 128 KB build and the seven routed units were proved equal to
-their RTL, and the synthesized netlist ran one top-level test from unknown
-register values with the ASAP7 cell models. These runs are outside CI, and
-``tools/README.rst`` gives the tool behind each step. The RTL is named below
-by the last commit that changed ``rtl/``. The last runs were made on RTL
-7a02ce7, which ``main`` carried as 06931f2, and sections 8.3 and 8.4 give
-their results.
+The synthesized 128 KB build was proved equal to its RTL, and the
+synthesized netlist ran one top-level test from unknown register values with
+the ASAP7 cell models, on the RTL of 1be8ff8, which ``main`` carried as
+7dc2a81. The RTL is named here by the last commit that changed ``rtl/``. The
+seven routed units were proved equal to their RTL on RTL 7a02ce7, and the
+units that were laid out again on RTL 1be8ff8 on that RTL as well (section
+8.3). These runs are outside CI, and ``tools/README.rst`` gives the tool
+behind each step.
 
 8.1 Macro Models
 ----------------
@@ -648,8 +649,9 @@ Proof            RTL      Netlist                   Exit  Wall time
 ===============  =======  ========================  ====  ==========
 128 KB slice     92edb31  295,531 cells, 78 macros  0     227 s
 128 KB slice     7a02ce7  298,521 cells, 78 macros  0     261 s
+128 KB slice     1be8ff8  303,115 cells, 78 macros  0     326 s
 ``dbl_idx``      7a02ce7  5,680 cells               0, 0  5 s, 1 s
-``dbl_csr``      7a02ce7  12,037 cells              0, 0  12 s, 2 s
+``dbl_csr``      1be8ff8  12,037 cells              0, 0  36 s, 6 s
 ``dbl_tag``      7a02ce7  47,558 cells, 24 macros   0, 0  21 s, 5 s
 ``dbl_ingress``  7a02ce7  61,974 cells, 10 macros   0, 0  28 s, 7 s
 ``dbl_repl``     7a02ce7  18,205 cells, 6 macros    0, 0  11 s, 3 s
@@ -657,12 +659,16 @@ Proof            RTL      Netlist                   Exit  Wall time
 ``dbl_mshr``     7a02ce7  106,655 cells, 7 macros   0, 0  50 s, 14 s
 ===============  =======  ========================  ====  ==========
 
-The layouts of ``dbl_ingress`` and ``dbl_mshr`` were made from RTL 7a02ce7.
-The other five were made from RTL 92edb31, and the synthesis of each from RTL
-7a02ce7 gave the same netlist byte for byte, so the proof holds for both. All
-seven units also passed both steps on RTL 92edb31 with the layouts of that
-RTL. Each unit run took between 9 s and 133 s with its synthesis, and a slice
-run 6 to 7 minutes with its synthesis and the gate-level test.
+Each unit row gives the last RTL on which both steps passed. The layouts of
+``dbl_ingress`` and ``dbl_mshr`` proved on RTL 7a02ce7 were made from that
+RTL. The other units were laid out from RTL 92edb31, and the synthesis of
+each from RTL 7a02ce7 gave the same netlist byte for byte, so the proof holds
+for both. All seven units also passed both steps on RTL 92edb31. On RTL
+1be8ff8 the synthesis of ``dbl_csr`` still gives the netlist of its layout.
+The other six units change with that RTL (the request word grew by one bit,
+and the RAM wrappers were split), so their layouts of earlier RTL no longer
+apply. Each unit run took between 9 s and 133 s with its synthesis, and a
+slice run 6 to 10 minutes with its synthesis and the gate-level test.
 
 Before the don't-care rule, the slice proof on RTL 92edb31 ended without an
 answer after 949 s (exit 2), with 659 register bits of the RTL reported
@@ -670,15 +676,17 @@ without a partner in the netlist. Those bits are not the cause. They are the
 bits that synthesis removed as constant or unread (620, most of them in
 ``u_repl``) or merged with an equal bit (62), and the stage files name each
 of them. The netlist of the RTL before the miss entries had 600 register bits
-fewer than its reference, and that proof passed. The stage files also matched the netlist.
-What the miss-entry change brought in is the x of the reads past the end of
-the entry arrays. The proof then asked the netlist to agree with every value
+fewer than its reference, and that proof passed. The stage files also matched
+the netlist. What the miss-entry change brought in is the x of the reads past
+the end of the entry arrays. The proof then asked the netlist to agree with every value
 of such an x. From a power-up state with an index past the end, the netlist
 gives one value where the RTL allows any, so the steps from the RTL to the
 netlist could not be closed. With the x taken as a don't care, the same
 netlist and stage files passed in 309 s. A second try that kept the x
 strict and proved from reset (``i_rst_n`` low for one cycle) was ended by a
 termination signal from outside the run after 1,141 s, and gave no verdict.
+The same try on RTL 7a02ce7 had no verdict after 1,632 s and was stopped to
+free the machine for the runs on RTL 1be8ff8.
 
 ``make eqcheck`` runs both the slice proof (``make eqcheck-slice``) and the
 unit proofs (``make eqcheck-units``), and fails when any of them fails or
@@ -699,17 +707,18 @@ the first edge with reset released. The control outputs are ``o_req_ready``,
 ``o_axi_arvalid``, ``o_axi_rready``, ``o_apb_pready``, ``o_apb_pslverr`` and
 ``o_irq``.
 
-The table below gives the result of the run on RTL 7a02ce7. The run on RTL
-92edb31 gave the same figures in 28 s.
+The table below gives the result of the run on RTL 1be8ff8. The runs on RTL
+92edb31 and 7a02ce7 also passed, with 10,355 cycles and the same number of
+responses.
 
 =================================  ========================================
 Figure                             Result
 =================================  ========================================
 Exit status                        0, test passed
-Cycles                             10,355
+Cycles                             10,425
 Responses checked                  1,834
 Cycles with an unknown control     1 in reset, 0 after its release
-Wall time                          20 s (after synthesis)
+Wall time                          27 s (after synthesis)
 =================================  ========================================
 
 The netlist has no internal names of the RTL, so the testbench built with
