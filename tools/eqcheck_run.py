@@ -63,7 +63,7 @@ if args.stages and not os.path.isdir(args.stages):
 # ------------------------------------------------------------------------------
 
 # Findings of the reference that leave a value of the RTL open
-OPEN_KINDS = ("x", "undriven", "full_case", "parallel_case")
+OPEN_KINDS = ("x", "z", "undriven", "full_case", "parallel_case")
 
 
 def write_reference():
