@@ -509,14 +509,13 @@ File                                     Contents
 8. Equivalence and Gate-Level Simulation
 ========================================
 
-The synthesized 128 KB build was proved equal to its RTL, and the
-synthesized netlist ran one top-level test from unknown register values with
-the ASAP7 cell models, on the RTL of 1be8ff8, which ``main`` carried as
-7dc2a81. The RTL is named here by the last commit that changed ``rtl/``. The
-seven routed units were proved equal to their RTL on RTL 7a02ce7, and the
-units that were laid out again on RTL 1be8ff8 on that RTL as well (section
-8.3). These runs are outside CI, and ``tools/README.rst`` gives the tool
-behind each step.
+The synthesized 128 KB build and the seven routed units were proved equal to
+their RTL, and the synthesized netlist ran one top-level test from unknown
+register values with the ASAP7 cell models. The last runs were made on RTL
+1be8ff8, which ``main`` carried as 6157bb0. The RTL is named here by the last
+commit that changed ``rtl/``. These runs are outside CI, and
+``tools/README.rst`` gives the tool behind each step. Sections 8.3 and 8.4
+give the results.
 
 8.1 Macro Models
 ----------------
@@ -644,31 +643,28 @@ wall time. Each unit row gives the RTL against the unit synthesis first and
 the unit synthesis against the routed netlist second. The cell counts of the
 units are those of the unit synthesis.
 
-===============  =======  ========================  ====  ==========
+===============  =======  ========================  ====  ===========
 Proof            RTL      Netlist                   Exit  Wall time
-===============  =======  ========================  ====  ==========
+===============  =======  ========================  ====  ===========
 128 KB slice     92edb31  295,531 cells, 78 macros  0     227 s
 128 KB slice     7a02ce7  298,521 cells, 78 macros  0     261 s
 128 KB slice     1be8ff8  303,115 cells, 78 macros  0     326 s
-``dbl_idx``      7a02ce7  5,680 cells               0, 0  5 s, 1 s
+``dbl_idx``      1be8ff8  5,635 cells               0, 0  5 s, 2 s
 ``dbl_csr``      1be8ff8  12,037 cells              0, 0  36 s, 6 s
-``dbl_tag``      7a02ce7  47,558 cells, 24 macros   0, 0  21 s, 5 s
-``dbl_ingress``  7a02ce7  61,974 cells, 10 macros   0, 0  28 s, 7 s
-``dbl_repl``     7a02ce7  18,205 cells, 6 macros    0, 0  11 s, 3 s
-``dbl_data``     7a02ce7  43,974 cells, 31 macros   0, 0  16 s, 2 s
-``dbl_mshr``     7a02ce7  106,655 cells, 7 macros   0, 0  50 s, 14 s
-===============  =======  ========================  ====  ==========
+``dbl_tag``      1be8ff8  47,626 cells, 24 macros   0, 0  30 s, 6 s
+``dbl_ingress``  1be8ff8  62,369 cells, 10 macros   0, 0  27 s, 6 s
+``dbl_repl``     1be8ff8  18,211 cells, 6 macros    0, 0  8 s, 3 s
+``dbl_data``     1be8ff8  43,974 cells, 31 macros   0, 0  34 s, 11 s
+``dbl_mshr``     1be8ff8  110,019 cells, 7 macros   0, 0  128 s, 19 s
+===============  =======  ========================  ====  ===========
 
-Each unit row gives the last RTL on which both steps passed. The layouts of
-``dbl_ingress`` and ``dbl_mshr`` proved on RTL 7a02ce7 were made from that
-RTL. The other units were laid out from RTL 92edb31, and the synthesis of
-each from RTL 7a02ce7 gave the same netlist byte for byte, so the proof holds
-for both. All seven units also passed both steps on RTL 92edb31. On RTL
-1be8ff8 the synthesis of ``dbl_csr`` still gives the netlist of its layout.
-The other six units change with that RTL (the request word grew by one bit,
-and the RAM wrappers were split), so their layouts of earlier RTL no longer
-apply. Each unit run took between 9 s and 133 s with its synthesis, and a
-slice run 6 to 10 minutes with its synthesis and the gate-level test.
+The layout of ``dbl_csr`` was made from RTL 92edb31, and the synthesis of the
+unit from RTL 1be8ff8 gave the same netlist byte for byte, so the proof holds
+for both. The other six units were laid out again from RTL 1be8ff8. All seven
+units also passed both steps on RTL 92edb31 and on RTL 7a02ce7 with the
+layouts of those RTLs. Each unit run took between 10 s and 198 s with its
+synthesis, and a slice run 6 to 10 minutes with its synthesis and the
+gate-level test.
 
 Before the don't-care rule, the slice proof on RTL 92edb31 ended without an
 answer after 949 s (exit 2), with 659 register bits of the RTL reported
