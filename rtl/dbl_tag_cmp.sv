@@ -50,7 +50,11 @@ module dbl_tag_cmp
     output logic  [SKEWS-1:0]           o_has_invalid
 );
 
+  localparam int unsigned NEW_BUSY = 2;
+  localparam int unsigned TAG_W = $bits(tag_t);
+
   typedef logic [WAYS-1:0] wayvec_t;
+  typedef logic [MAINT_OPS-1:0] opvec_t;
 
   // ---------------------------------------------------------------------------
   // Maintenance write forwarding
@@ -58,18 +62,65 @@ module dbl_tag_cmp
 
   // A write in this cycle lands after the RAM output was read, so it replaces
   // that output here. Its pending entry is already masked by the caller.
-  tag_t [SKEWS-1:0][WAYS-1:0] tag;
+  opvec_t                       op_set [SKEWS];
+  opvec_t [ WAYS-1:0]           op_last[SKEWS];
+  logic   [SKEWS-1:0][WAYS-1:0] fwd;
+  tag_t   [SKEWS-1:0][WAYS-1:0] tag;
 
   always_comb begin
     for (int s = 0; s < SKEWS; s++) begin
+      for (int m = 0; m < MAINT_OPS; m++) begin
+        op_set[s][m] = i_maint[m].valid && i_maint[m].write && (i_maint[m].loc.skew == 1'(s)) &&
+            (i_maint[m].loc.set == i_set[s]);
+      end
+    end
+  end
+
+  // The last write to a way wins. Each priority is formed from the later
+  // writes in parallel rather than as a chain, because the forward select lies
+  // on the path into the invalid counts.
+  always_comb begin
+    for (int s = 0; s < SKEWS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
-        tag[s][w] = i_tag[s][w];
+        opvec_t writes;
+        tag_t   word;
         for (int m = 0; m < MAINT_OPS; m++) begin
-          if (i_maint[m].valid && i_maint[m].write && (i_maint[m].loc.skew == 1'(s)) &&
-              (i_maint[m].loc.way == way_t'(w)) && (i_maint[m].loc.set == i_set[s])) begin
-            tag[s][w] = i_maint[m].wdata;
-          end
+          writes[m] = op_set[s][m] && (i_maint[m].loc.way == way_t'(w));
         end
+        word = '0;
+        for (int m = 0; m < MAINT_OPS; m++) begin
+          op_last[s][w][m] = writes[m] && ((writes >> (m + 1)) == '0);
+          word             = word | (i_maint[m].wdata & {TAG_W{op_last[s][w][m]}});
+        end
+        fwd[s][w] = |writes;
+        tag[s][w] = fwd[s][w] ? word : i_tag[s][w];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write word compare
+  // ---------------------------------------------------------------------------
+
+  // Each write word is compared once, and a forwarded way selects its 1-bit
+  // results instead of comparing the selected word. This keeps the set compare
+  // of the forwarding off the address compare and the hit.
+  opvec_t op_match;
+  opvec_t op_busy;
+  opvec_t [NEW_BUSY-1:0] op_taken;
+
+  always_comb begin
+    for (int m = 0; m < MAINT_OPS; m++) begin
+      tag_t                  word;
+      logic [PEND_DEPTH-1:0] busy_eq;
+      word = i_maint[m].wdata;
+      for (int e = 0; e < PEND_DEPTH; e++) begin
+        busy_eq[e] = i_pend_valid[e] && (i_pend_busy[e] == word.fptr);
+      end
+      op_match[m] = word.valid && (word.dom == i_dom) && (word.addr == i_addr);
+      op_busy[m]  = word.valid && (|busy_eq);
+      for (int n = 0; n < NEW_BUSY; n++) begin
+        op_taken[n][m] = i_new_busy_fptr[n] == word.fptr;
       end
     end
   end
@@ -81,6 +132,7 @@ module dbl_tag_cmp
   logic    [PEND_DEPTH-1:0] claim_set  [SKEWS];
   wayvec_t                  way_match  [SKEWS];
   wayvec_t                  way_busy   [SKEWS];
+  wayvec_t [  NEW_BUSY-1:0] way_taken  [SKEWS];
   wayvec_t                  way_claimed[SKEWS];
   wayvec_t                  way_hit    [SKEWS];
   wayvec_t                  way_invalid[SKEWS];
@@ -96,17 +148,42 @@ module dbl_tag_cmp
     end
   end
 
+  // RAM word compare
   always_comb begin
     for (int s = 0; s < SKEWS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
+        tag_t                  word;
         logic [PEND_DEPTH-1:0] busy_eq;
+        logic                  ram_match;
+        logic                  ram_busy;
+        logic [  NEW_BUSY-1:0] ram_taken;
+        word = i_tag[s][w];
+        for (int e = 0; e < PEND_DEPTH; e++) begin
+          busy_eq[e] = i_pend_valid[e] && (i_pend_busy[e] == word.fptr);
+        end
+        ram_match = word.valid && (word.dom == i_dom) && (word.addr == i_addr);
+        ram_busy  = word.valid && (|busy_eq);
+        for (int n = 0; n < NEW_BUSY; n++) begin
+          ram_taken[n] = i_new_busy_fptr[n] == word.fptr;
+        end
+
+        way_match[s][w] = fwd[s][w] ? |(op_last[s][w] & op_match) : ram_match;
+        way_busy[s][w]  = fwd[s][w] ? |(op_last[s][w] & op_busy) : ram_busy;
+        for (int n = 0; n < NEW_BUSY; n++) begin
+          way_taken[s][n][w] = fwd[s][w] ? |(op_last[s][w] & op_taken[n]) : ram_taken[n];
+        end
+      end
+    end
+  end
+
+  // Claims, room and hit
+  always_comb begin
+    for (int s = 0; s < SKEWS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
         logic [PEND_DEPTH-1:0] claim_eq;
         for (int e = 0; e < PEND_DEPTH; e++) begin
-          busy_eq[e]  = i_pend_valid[e] && (i_pend_busy[e] == tag[s][w].fptr);
           claim_eq[e] = claim_set[s][e] && (i_pend_loc[e].way == way_t'(w));
         end
-        way_match[s][w] = tag[s][w].valid && (tag[s][w].dom == i_dom) && (tag[s][w].addr == i_addr);
-        way_busy[s][w] = tag[s][w].valid && (|busy_eq);
         way_claimed[s][w] = |claim_eq;
         way_hit[s][w] = way_match[s][w] && !way_busy[s][w];
         way_invalid[s][w] = (waycnt_t'(w) < i_usable_ways) && !tag[s][w].valid &&
@@ -122,36 +199,36 @@ module dbl_tag_cmp
   // Hit entry and location
   // ---------------------------------------------------------------------------
 
-  logic  hit_any;
-  logic  hit_taken;
-  fptr_t hit_fptr;
-  rptr_t hit_loc;
+  logic                 hit_any;
+  logic  [NEW_BUSY-1:0] hit_taken;
+  fptr_t                hit_fptr;
+  rptr_t                hit_loc;
 
   always_comb begin
-    hit_any  = 1'b0;
-    hit_fptr = '0;
-    hit_loc  = '0;
+    hit_any   = 1'b0;
+    hit_taken = '0;
+    hit_fptr  = '0;
+    hit_loc   = '0;
     for (int s = 0; s < SKEWS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
         hit_any  = hit_any | way_hit[s][w];
         hit_fptr = hit_fptr | (tag[s][w].fptr & {FPTR_W{way_hit[s][w]}});
         hit_loc  = hit_loc | ({1'(s), i_set[s], way_t'(w)} & {RPTR_W{way_hit[s][w]}});
+        for (int n = 0; n < NEW_BUSY; n++) begin
+          hit_taken[n] = hit_taken[n] | (way_hit[s][w] && way_taken[s][n][w]);
+        end
       end
     end
   end
 
   // At most one way hits, so an entry made busy in this cycle removes the hit
-  // exactly when it is the hit entry. The late valids stay at the end.
-  always_comb begin
-    hit_taken = 1'b0;
-    for (int n = 0; n < 2; n++) begin
-      hit_taken = hit_taken | (i_new_busy_valid[n] && (i_new_busy_fptr[n] == hit_fptr));
-    end
-  end
-
-  assign o_hit      = hit_any && !hit_taken;
+  // exactly when it is the entry of the hit way. Each way compares its own
+  // entry, which keeps the hit entry select off this path, and the late
+  // valids stay at the end.
+  assign o_hit = hit_any && !(i_new_busy_valid[0] && hit_taken[0]) &&
+      !(i_new_busy_valid[1] && hit_taken[1]);
   assign o_hit_fptr = hit_fptr;
-  assign o_hit_loc  = hit_loc;
+  assign o_hit_loc = hit_loc;
 
   // ---------------------------------------------------------------------------
   // Invalid counts and lowest invalid way
@@ -221,6 +298,40 @@ module dbl_tag_cmp
 
   a_one_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active |-> $onehot0(hit_flat));
+
+  // Compare of the selected word, as the selects above must give it
+  logic [SKEWS*WAYS-1:0] match_flat;
+  logic [SKEWS*WAYS-1:0] busy_flat;
+  logic [SKEWS*WAYS-1:0] match_reference;
+  logic [SKEWS*WAYS-1:0] busy_reference;
+  logic                  hit_reference;
+
+  always_comb begin
+    for (int s = 0; s < SKEWS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        logic [PEND_DEPTH-1:0] busy_eq;
+        for (int e = 0; e < PEND_DEPTH; e++) begin
+          busy_eq[e] = i_pend_valid[e] && (i_pend_busy[e] == tag[s][w].fptr);
+        end
+        match_flat[s*WAYS+w] = way_match[s][w];
+        busy_flat[s*WAYS+w] = way_busy[s][w];
+        match_reference[s*WAYS+w] = tag[s][w].valid && (tag[s][w].dom == i_dom) &&
+            (tag[s][w].addr == i_addr);
+        busy_reference[s*WAYS+w] = tag[s][w].valid && (|busy_eq);
+      end
+    end
+    hit_reference = hit_any;
+    for (int n = 0; n < NEW_BUSY; n++) begin
+      if (i_new_busy_valid[n] && (i_new_busy_fptr[n] == hit_fptr)) hit_reference = 1'b0;
+    end
+  end
+
+  a_match_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active |->
+      (match_flat == match_reference) && (busy_flat == busy_reference));
+
+  a_hit_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active |-> o_hit == hit_reference);
 
   a_usable_ways :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_usable_ways != '0);
