@@ -199,6 +199,15 @@ foreach stage {stage1_r stage2_r} {
   }
 }
 
+# Decision-stage registers loaded from the tag compare, worst endpoint of each
+section tag_compare
+foreach flag {d_hit_r d_hit_fptr_r d_hit_loc_r d_first_loc_r d_skew1_more_r d_count_tie_r d_conflict_r} {
+  set ends [get_cells -quiet -hierarchical u_tag/$flag*]
+  if {[llength $ends] > 0} {
+    report_checks -to $ends -path_count 1 -format end
+  }
+}
+
 section timing
 report_wns -max
 report_tns -max
