@@ -1007,6 +1007,15 @@ the pending entry retired in that cycle. It is stale only from the following
 cycle. The RAM read address and ``o_ready`` depend on whether the decision
 fires, because a held compare-stage operation must read its sets again.
 
+``dbl_tag_cmp`` compares each maintenance write word with the request and the
+pending list once, and a way written in the cycle takes the results of its
+last write in place of those of its RAM word. Each way also compares its own
+entry with the two entries that the decision makes busy, and the hit is
+removed when the hit way matches one of them. The hit flag therefore waits
+neither for the forwarded word nor for the hit entry select. Assertions check
+both against a compare of the selected word (``a_match_select``,
+``a_hit_taken``).
+
 9.4 Install engine
 ------------------
 
