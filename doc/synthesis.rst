@@ -14,9 +14,9 @@ trees for every net with more than twelve loads, so each slack of sections 2
 to 6 is the static timing of the synthesized netlist with estimated wires and
 an ideal clock. The reset input is not timed before placement.
 
-Two builds were synthesized, and the figures of sections 2 to 4 and 6 come
-from one run of each on the RTL with the AR-issue pick of ``dbl_mshr_read``
-described in section 5:
+Two builds were synthesized, and the figures of sections 2 to 4, 5.2 and 6
+come from one run of each on the RTL with the forwarded tag compare of
+``dbl_tag_cmp`` described in section 5.2:
 
 - the full-size slice, by ``make synth`` from ``rtl/dbl_full.f``
 - the 128 KB slice, by ``make synth-layout`` from ``rtl/dbl_layout.f``
@@ -29,9 +29,9 @@ is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 388,807 cells and 466 macros. Its worst slack is
--64.3 ps, in ``u_tag`` (section 6). The table below gives the figures of
-each unit from ``make synth``.
+The full-size build has 370,854 cells and 466 macros. Its worst slack is
+-160.0 ps, in ``u_ingress``, and ``u_data`` also misses the clock (section 6).
+The table below gives the figures of each unit from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -44,49 +44,49 @@ each unit from ``make synth``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 63,287
+     - 60,865
      - 8,639
      - 10 fakeregfile_64x64
-     - 59
-     - ``u_ingress.u_out.out_req_r[38]``
+     - -160
+     - ``u_ingress.u_out.out_req_r[25]``
    * - ``u_idx``
-     - 5,123
+     - 5,000
      - 1,003
      - none
-     - 131
-     - ``u_idx.g_skew[1].u_perm.stage1_r[2]``
+     - 442
+     - ``u_idx.g_skew[1].u_perm.stage1_r[13]``
    * - ``u_tag``
-     - 59,589
+     - 59,621
      - 3,240
      - 48 fakeram7_2048x39
-     - -64
-     - ``u_tag.d_hit_r``
+     - 152
+     - ``u_tag.cmp_addr_r[18]``
    * - ``u_repl``
-     - 20,165
+     - 19,458
      - 3,725
      - 130 fakeregfile_128x64
-     - 210
-     - ``u_repl.u_draw.gen_count_r[41]``
+     - 248
+     - ``u_repl.read_cmd_r[0]``
    * - ``u_mshr``
-     - 111,191
+     - 105,600
      - 12,096
      - 7 fakeregfile_32x46
-     - 43
-     - ``u_mshr.u_ent.u_step.phase_r[38][1]``
+     - 5
+     - ``u_mshr.u_ent.u_step.phase_r[37][1]``
    * - ``u_data``
-     - 103,452
+     - 93,880
      - 11,016
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 304
-     - ``u_data.g_bank[3].g_half[1].u_ram.g_macro.g_row[9].g_col[0].g_256x256.u_macro.ce_in``
+     - -82
+     - ``u_data.g_bank[2].g_half[1].u_ram.g_macro.g_row[1].g_col[0].g_256x256.u_macro.ce_in``
    * - ``u_csr``
-     - 11,359
+     - 11,084
      - 2,413
      - none
-     - 539
-     - ``u_csr.u_walk.scan_r[11]``
+     - 509
+     - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 14,641
+     - 15,346
      - 
      - 
      - 
@@ -95,8 +95,8 @@ each unit from ``make synth``.
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 298,521 cells and 78 macros. Its worst slack is
-+51.1 ps, in ``u_ingress``, and no path misses the clock. The table below
+The 128 KB build has 301,727 cells and 78 macros. Its worst slack is
++62.3 ps, in ``u_mshr``, and no path misses the clock. The table below
 gives the figures of each unit from ``make synth-layout``.
 
 .. list-table::
@@ -110,49 +110,49 @@ gives the figures of each unit from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 60,827
+     - 61,049
      - 8,639
      - 10 fakeregfile_64x64
-     - 51
-     - ``u_ingress.u_out.out_req_r[11]``
+     - 268
+     - ``u_ingress.u_queue.queue_head_r[1][1]``
    * - ``u_idx``
-     - 4,835
+     - 4,966
      - 971
      - none
-     - 267
-     - ``u_idx.g_skew[1].u_perm.stage1_r[22]``
+     - 228
+     - ``u_idx.g_skew[1].u_perm.stage1_r[7]``
    * - ``u_tag``
-     - 45,977
+     - 47,440
      - 2,904
      - 24 fakeram7_128x64
-     - 284
-     - ``u_tag.d_hit_r``
+     - 169
+     - ``u_tag.d_count_tie_r``
    * - ``u_repl``
-     - 14,086
+     - 14,386
      - 3,501
      - 6 fakeregfile_128x64
-     - 322
+     - 245
      - ``u_repl.u_draw.gen_count_r[41]``
    * - ``u_mshr``
-     - 103,979
-     - 11,927
+     - 104,034
+     - 11,925
      - 7 fakeregfile_32x46
-     - 121
-     - ``u_mshr.u_ent.u_read.quota_self_r[8]``
+     - 62
+     - ``u_mshr.u_ent.u_step.phase_r[22][3]``
    * - ``u_data``
-     - 43,519
+     - 43,984
      - 10,960
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 557
-     - ``u_data.g_bank[3].g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.ce_in``
+     - 514
+     - ``u_data.u_rsp.out_data_r[116]``
    * - ``u_csr``
-     - 10,757
+     - 10,675
      - 2,409
      - none
-     - 660
+     - 497
      - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 14,541
+     - 15,193
      - 
      - 
      - 
@@ -168,14 +168,14 @@ below gives the worst slack of the paths that end in the stage registers of
 =====================================  ==============  =====================
 Stage                                  ``make synth``  ``make synth-layout``
 =====================================  ==============  =====================
-Stage 1, rounds 0 to 2 (``stage1_r``)  131             267
-Stage 2, rounds 3 to 5 (``stage2_r``)  838             874
+Stage 1, rounds 0 to 2 (``stage1_r``)  442             228
+Stage 2, rounds 3 to 5 (``stage2_r``)  718             843
 =====================================  ==============  =====================
 
 Stage 1 starts at the conflict engine state of ``dbl_tag``
 (``u_tag.u_conf.state_r``) and stage 2 at the tweak register of stage 1
-(``tweak1_r``). Both stages meet the clock, stage 1 of the full-size build
-with the least margin (131 ps).
+(``tweak1_r``). Both stages meet the clock, stage 1 of the 128 KB build
+with the least margin (228 ps).
 
 5. Timing Changes
 =================
@@ -244,6 +244,12 @@ with the same script, constraints and settings.
        cycle, so the grant no longer reaches the link enables.
      - 45.5, -6.1
      - 1,136.6, 1,076.3
+   * - ``u_tag.cmp_set_r`` to ``u_tag.d_hit_r``
+     - Each maintenance write word is compared once, and a way written in
+       the cycle selects the results of that compare. Each way compares its
+       own entry with the entries made busy by the decision (section 5.2).
+     - -64.3, 283.8
+     - 451.9, 497.1
 
 After the read register, the worst path from any input port into
 ``u_mshr`` starts at ``i_axi_bid``, and that is the figure given for it.
@@ -278,10 +284,10 @@ worst endpoints of ``u_ingress``.
 The read issue of ``dbl_mshr_read`` picks the oldest eligible read and binds
 its tracker in one cycle, as before, and it picks the same entry in every
 cycle (``a_pick_reference`` compares each load with a pick over all requests
-at once). The slack after the change comes from the same runs as sections 2
-and 3, reported to the ``held_r`` endpoints. The worst path into ``held_r``
-now starts at the entries' partition registers (full) and at the registered
-quota (128 KB).
+at once). The slack after the change comes from the runs before the tag
+compare change of section 5.2, reported to the ``held_r`` endpoints. The
+worst path into ``held_r`` now starts at the entries' partition registers
+(full) and at the registered quota (128 KB).
 
 The pick was changed in two steps. Moving the waiting entries' pick onto
 registers and keeping the pick one-hot into the counts took the worst path
@@ -297,6 +303,44 @@ Two paths of ``dbl_mshr`` outside the read issue missed the clock in the runs
 between these steps, because synthesis had built them as ripple chains over
 the 40 entries. Both are now written as one-hot selects (section 6).
 
+5.2 Tag Compare
+---------------
+
+The compare stage forwards the maintenance writes of the cycle into the RAM
+words of its two sets. It used to select the written word into each way and
+compare that word, so the set compare of the forwarding, the select of the
+66-bit word, the address compare, the hit entry select and a compare of that
+entry with the entries made busy by the decision lay in series before
+``d_hit_r``. Each write word is now compared once with the request and the
+pending list, each way compares its own RAM word, and a way written in the
+cycle takes the 1-bit results of its last write. Each way also compares its
+own entry with the two busy entries, so the hit is removed without the hit
+entry select. ``a_match_select`` and ``a_hit_taken`` check the results
+against a compare of the selected word. The read hit still takes 10 cycles
+(``lat_hit``).
+
+A first version formed the priority of the four writes as a chain. It took
+``d_hit_r`` to +370.5 ps at full size, but the forward select then reached the
+invalid counts late, and ``d_count_tie_r`` had +33.7 ps. The priority of each
+write is now formed from the later writes in parallel.
+
+The table below gives the worst slack into the decision registers loaded from
+the compare (``tag_compare.rpt`` of each run). At full size the worst path
+into ``d_hit_r`` now starts at ``d_first_r``. The closest paths from
+``cmp_set_r`` now end in the invalid counts.
+
+======================  ==============  =====================
+Register                ``make synth``  ``make synth-layout``
+======================  ==============  =====================
+``d_hit_r``             451.9           497.1
+``d_hit_fptr_r``        685.4           538.4
+``d_hit_loc_r``         736.0           557.7
+``d_first_loc_r``       745.5           572.8
+``d_skew1_more_r``      295.7           174.1
+``d_count_tie_r``       282.8           169.3
+``d_conflict_r``        814.8           273.9
+======================  ==============  =====================
+
 6. Failing Paths
 ================
 
@@ -310,12 +354,21 @@ and 3, and the paths that missed it in earlier runs.
    * - Path
      - Slack (full, 128 KB)
      - Cause and state
+   * - ``u_ingress.u_queue.blocked_r`` to ``u_ingress.u_out.out_req_r``
+     - -160.0, met
+     - The blocked flags of the queues into the request register of the
+       output stage. The RTL of ``dbl_ingress`` did not change, and its worst
+       endpoint had +59.4 ps in the run before the tag compare change. It is
+       not fixed.
+   * - ``u_mshr.r_ent_r`` to the chip enables of the ``u_data`` macros
+     - -81.6, met
+     - The read entry of ``dbl_mshr`` into the data RAMs. Neither unit
+       changed, and the worst endpoint of ``u_data`` had +303.7 ps in the run
+       before the tag compare change. It is not fixed.
    * - ``u_tag.cmp_set_r`` to ``u_tag.d_hit_r``
-     - -64.3, 283.8
-     - The tag compare into the hit flag of the decision stage. The RTL of
-       ``dbl_tag`` was not changed. No endpoint of ``u_tag`` was below +81 ps
-       (full) before the read-issue change, and this one had +40.6 ps in a
-       run without the write-back pick change of section 6. It is not fixed.
+     - 451.9, 497.1
+     - Missed by 64.3 ps at full size before the forwarded words were
+       compared once (section 5.2).
    * - ``u_repl.resolved_valid_r`` to ``u_mshr.u_ent.u_read.held_r``
      - 370.4, 214.2
      - Missed by 300.6 ps and 141.6 ps before the read-issue change (section
@@ -335,15 +388,19 @@ and 3, and the paths that missed it in earlier runs.
        synthesis had built for the pick of the entries' own write-back
        requests and its address select. The pick is now one-hot, from a
        prefix search of log depth. The worst endpoints
-       of ``u_mshr`` are +42.9 ps and +121.4 ps (sections 2 and 3).
+       of ``u_mshr`` are +4.5 ps and +62.3 ps (sections 2 and 3).
    * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
      - met, met
      - Missed by 0.8 ps and 36 ps in earlier runs. The reserve sum is now
        registered (section 5).
 
+The slack of the rows below the first three comes from the runs of section
+5.1, because the reports give only the ten worst endpoints of each unit.
+
 Synthesis trades spare time for area, so a path that is not changed can move
-by some 100 ps between runs of slightly different RTL. The tag compare above
-is such a path.
+by 200 ps or more between runs of slightly different RTL, as the first two
+rows show. A second run of ``make synth`` on the same RTL gave the same
+figures, so the moves come from the RTL and not from the run.
 
 7. Layout
 =========
