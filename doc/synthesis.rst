@@ -16,7 +16,8 @@ an ideal clock. The reset input is not timed before placement.
 
 Two builds were synthesized, and the figures of sections 2 to 4, 5.2 and 6
 come from one run of each on the RTL with the forwarded tag compare of
-``dbl_tag_cmp`` described in section 5.2:
+``dbl_tag_cmp`` described in section 5.2 and the write-back reservation of
+``dbl_mshr``:
 
 - the full-size slice, by ``make synth`` from ``rtl/dbl_full.f``
 - the 128 KB slice, by ``make synth-layout`` from ``rtl/dbl_layout.f``
@@ -29,8 +30,8 @@ is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 370,854 cells and 466 macros. Its worst slack is
--160.0 ps, in ``u_ingress``, and ``u_data`` also misses the clock (section 6).
+The full-size build has 373,676 cells and 466 macros. Its worst slack is
+-17.2 ps, in ``u_mshr`` (section 6).
 The table below gives the figures of each unit from ``make synth``.
 
 .. list-table::
@@ -44,49 +45,49 @@ The table below gives the figures of each unit from ``make synth``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 60,865
-     - 8,639
+     - 60,506
+     - 8,658
      - 10 fakeregfile_64x64
-     - -160
-     - ``u_ingress.u_out.out_req_r[25]``
+     - 56
+     - ``u_ingress.u_out.out_req_r[33]``
    * - ``u_idx``
-     - 5,000
-     - 1,003
+     - 5,145
+     - 1,008
      - none
-     - 442
-     - ``u_idx.g_skew[1].u_perm.stage1_r[13]``
+     - 134
+     - ``u_idx.g_skew[1].u_perm.stage1_r[35]``
    * - ``u_tag``
-     - 59,621
-     - 3,240
+     - 59,543
+     - 3,244
      - 48 fakeram7_2048x39
-     - 152
-     - ``u_tag.cmp_addr_r[18]``
+     - 128
+     - ``u_tag.u_ram.g_skew[1].g_way[7].u_ram.g_macro.u_hold.row_r``
    * - ``u_repl``
-     - 19,458
-     - 3,725
+     - 19,318
+     - 3,726
      - 130 fakeregfile_128x64
-     - 248
-     - ``u_repl.read_cmd_r[0]``
+     - 29
+     - ``u_repl.u_cmd_fifo.count_r[2]``
    * - ``u_mshr``
-     - 105,600
-     - 12,096
+     - 108,082
+     - 12,717
      - 7 fakeregfile_32x46
-     - 5
-     - ``u_mshr.u_ent.u_step.phase_r[37][1]``
+     - -17
+     - ``u_mshr.u_ent.u_chain.cursor_r[31][0]``
    * - ``u_data``
-     - 93,880
+     - 94,381
      - 11,016
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - -82
-     - ``u_data.g_bank[2].g_half[1].u_ram.g_macro.g_row[1].g_col[0].g_256x256.u_macro.ce_in``
+     - 157
+     - ``u_data.g_bank[0].g_half[1].u_ram.g_macro.g_row[2].g_col[0].g_256x256.u_macro.addr_in[3]``
    * - ``u_csr``
-     - 11,084
+     - 11,043
      - 2,413
      - none
-     - 509
+     - 372
      - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 15,346
+     - 15,658
      - 
      - 
      - 
@@ -95,8 +96,8 @@ The table below gives the figures of each unit from ``make synth``.
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 301,727 cells and 78 macros. Its worst slack is
-+62.3 ps, in ``u_mshr``, and no path misses the clock. The table below
+The 128 KB build has 305,992 cells and 78 macros. Its worst slack is
++9.3 ps, in ``u_mshr``, and no path misses the clock. The table below
 gives the figures of each unit from ``make synth-layout``.
 
 .. list-table::
@@ -110,49 +111,49 @@ gives the figures of each unit from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 61,049
-     - 8,639
+     - 61,091
+     - 8,658
      - 10 fakeregfile_64x64
-     - 268
-     - ``u_ingress.u_queue.queue_head_r[1][1]``
+     - 98
+     - ``u_ingress.u_queue.slot_succ_r[6][5]``
    * - ``u_idx``
-     - 4,966
-     - 971
+     - 4,941
+     - 976
      - none
-     - 228
-     - ``u_idx.g_skew[1].u_perm.stage1_r[7]``
+     - 262
+     - ``u_idx.g_skew[0].u_perm.stage1_r[4]``
    * - ``u_tag``
-     - 47,440
-     - 2,904
+     - 47,961
+     - 2,908
      - 24 fakeram7_128x64
-     - 169
+     - 199
      - ``u_tag.d_count_tie_r``
    * - ``u_repl``
-     - 14,386
-     - 3,501
+     - 14,326
+     - 3,502
      - 6 fakeregfile_128x64
-     - 245
-     - ``u_repl.u_draw.gen_count_r[41]``
+     - 129
+     - ``u_repl.u_exec.pair_r[66]``
    * - ``u_mshr``
-     - 104,034
-     - 11,925
+     - 107,554
+     - 12,543
      - 7 fakeregfile_32x46
-     - 62
-     - ``u_mshr.u_ent.u_step.phase_r[22][3]``
+     - 9
+     - ``u_mshr.u_ent.u_chain.cursor_r[4][3]``
    * - ``u_data``
-     - 43,984
+     - 44,781
      - 10,960
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 514
-     - ``u_data.u_rsp.out_data_r[116]``
+     - 609
+     - ``u_data.g_bank[2].g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.addr_in[2]``
    * - ``u_csr``
-     - 10,675
+     - 10,827
      - 2,409
      - none
-     - 497
-     - ``u_csr.u_walk.rd_out_r[2]``
+     - 515
+     - ``u_csr.u_walk.lock_clear_r``
    * - ``top``
-     - 15,193
+     - 14,511
      - 
      - 
      - 
@@ -168,14 +169,14 @@ below gives the worst slack of the paths that end in the stage registers of
 =====================================  ==============  =====================
 Stage                                  ``make synth``  ``make synth-layout``
 =====================================  ==============  =====================
-Stage 1, rounds 0 to 2 (``stage1_r``)  442             228
-Stage 2, rounds 3 to 5 (``stage2_r``)  718             843
+Stage 1, rounds 0 to 2 (``stage1_r``)  134             262
+Stage 2, rounds 3 to 5 (``stage2_r``)  820             876
 =====================================  ==============  =====================
 
 Stage 1 starts at the conflict engine state of ``dbl_tag``
 (``u_tag.u_conf.state_r``) and stage 2 at the tweak register of stage 1
-(``tweak1_r``). Both stages meet the clock, stage 1 of the 128 KB build
-with the least margin (228 ps).
+(``tweak1_r``). Both stages meet the clock, stage 1 of the full-size build
+with the least margin (134 ps).
 
 5. Timing Changes
 =================
@@ -249,7 +250,7 @@ with the same script, constraints and settings.
        the cycle selects the results of that compare. Each way compares its
        own entry with the entries made busy by the decision (section 5.2).
      - -64.3, 283.8
-     - 451.9, 497.1
+     - 344.2, 617.3
 
 After the read register, the worst path from any input port into
 ``u_mshr`` starts at ``i_axi_bid``, and that is the figure given for it.
@@ -322,23 +323,27 @@ against a compare of the selected word. The read hit still takes 10 cycles
 A first version formed the priority of the four writes as a chain. It took
 ``d_hit_r`` to +370.5 ps at full size, but the forward select then reached the
 invalid counts late, and ``d_count_tie_r`` had +33.7 ps. The priority of each
-write is now formed from the later writes in parallel.
+write is now formed from the later writes in parallel. Before the merge of
+the write-back reservation, the same compare gave +451.9 ps (full) and
++497.1 ps (128 KB) into ``d_hit_r``, and +282.8 ps and +169.3 ps into
+``d_count_tie_r``.
 
 The table below gives the worst slack into the decision registers loaded from
 the compare (``tag_compare.rpt`` of each run). At full size the worst path
-into ``d_hit_r`` now starts at ``d_first_r``. The closest paths from
-``cmp_set_r`` now end in the invalid counts.
+into ``d_hit_r`` now starts at ``d_first_r``. The closest paths through the
+forwarding now end in the invalid counts, from ``cmp_set_r`` (full) and from
+the maintenance write register of ``dbl_repl_exec`` (128 KB).
 
 ======================  ==============  =====================
 Register                ``make synth``  ``make synth-layout``
 ======================  ==============  =====================
-``d_hit_r``             451.9           497.1
-``d_hit_fptr_r``        685.4           538.4
-``d_hit_loc_r``         736.0           557.7
-``d_first_loc_r``       745.5           572.8
-``d_skew1_more_r``      295.7           174.1
-``d_count_tie_r``       282.8           169.3
-``d_conflict_r``        814.8           273.9
+``d_hit_r``             344.2           617.3
+``d_hit_fptr_r``        279.1           608.9
+``d_hit_loc_r``         228.8           656.1
+``d_first_loc_r``       269.2           651.6
+``d_skew1_more_r``      211.5           244.9
+``d_count_tie_r``       201.1           199.2
+``d_conflict_r``        284.2           261.7
 ======================  ==============  =====================
 
 6. Failing Paths
@@ -354,19 +359,23 @@ and 3, and the paths that missed it in earlier runs.
    * - Path
      - Slack (full, 128 KB)
      - Cause and state
+   * - ``u_mshr.r_ent_r`` to ``u_mshr.u_ent.u_chain.cursor_r``
+     - -17.2, 9.3
+     - The read entry of ``dbl_mshr`` into the chain cursors of the miss
+       entries. ``dbl_mshr_chain`` changed with the write-back reservation,
+       which was merged before this run. It is not fixed.
    * - ``u_ingress.u_queue.blocked_r`` to ``u_ingress.u_out.out_req_r``
      - -160.0, met
-     - The blocked flags of the queues into the request register of the
-       output stage. The RTL of ``dbl_ingress`` did not change, and its worst
-       endpoint had +59.4 ps in the run before the tag compare change. It is
-       not fixed.
+     - Missed in the run of the tag compare change before the merge, whose
+       ``dbl_ingress`` RTL was that of the run before it (+59.4 ps). It has
+       +55.9 ps at full size in the run of section 2.
    * - ``u_mshr.r_ent_r`` to the chip enables of the ``u_data`` macros
      - -81.6, met
-     - The read entry of ``dbl_mshr`` into the data RAMs. Neither unit
-       changed, and the worst endpoint of ``u_data`` had +303.7 ps in the run
-       before the tag compare change. It is not fixed.
+     - Missed in the same run, with ``dbl_mshr`` and ``dbl_data`` unchanged
+       (+303.7 ps before). The worst endpoint of ``u_data`` has +156.6 ps at
+       full size in the run of section 2.
    * - ``u_tag.cmp_set_r`` to ``u_tag.d_hit_r``
-     - 451.9, 497.1
+     - 344.2, 617.3
      - Missed by 64.3 ps at full size before the forwarded words were
        compared once (section 5.2).
    * - ``u_repl.resolved_valid_r`` to ``u_mshr.u_ent.u_read.held_r``
@@ -388,18 +397,20 @@ and 3, and the paths that missed it in earlier runs.
        synthesis had built for the pick of the entries' own write-back
        requests and its address select. The pick is now one-hot, from a
        prefix search of log depth. The worst endpoints
-       of ``u_mshr`` are +4.5 ps and +62.3 ps (sections 2 and 3).
+       of ``u_mshr`` are -17.2 ps and +9.3 ps (sections 2 and 3).
    * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
      - met, met
      - Missed by 0.8 ps and 36 ps in earlier runs. The reserve sum is now
        registered (section 5).
 
-The slack of the rows below the first three comes from the runs of section
-5.1, because the reports give only the ten worst endpoints of each unit.
+The slack of the rows below the first four comes from the runs of section
+5.1, because the reports give only the ten worst endpoints of each unit. The
+second and third rows come from the runs of the tag compare change before
+the merge.
 
 Synthesis trades spare time for area, so a path that is not changed can move
-by 200 ps or more between runs of slightly different RTL, as the first two
-rows show. A second run of ``make synth`` on the same RTL gave the same
+by 200 ps or more between runs of slightly different RTL, as the second and
+third rows show. A second run of ``make synth`` on the same RTL gave the same
 figures, so the moves come from the RTL and not from the run.
 
 7. Layout
