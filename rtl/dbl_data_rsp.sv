@@ -108,9 +108,9 @@ module dbl_data_rsp
   // Producer staging
   // ---------------------------------------------------------------------------
 
-  // Forwarded records take the buffer write port first, so they are written
-  // the cycle after they arrive. Command results wait in a small staging
-  // FIFO whose occupancy throttles command issue.
+  // Forwarded records are registered and placed first. A command result that
+  // cannot be placed in its own cycle waits in a small staging FIFO whose
+  // occupancy throttles command issue.
   logic fwd_valid_r;
   rec_t fwd_rec_r;
 
@@ -133,9 +133,9 @@ module dbl_data_rsp
   logic                   stage_full;
   logic                   stage_empty;
   logic [STAGE_CNT_W-1:0] stage_count;
-  logic                   bypass;
+  logic                   cmd_placed;
 
-  assign stage_push = cmd_valid && !bypass;
+  assign stage_push = cmd_valid && !cmd_placed;
   assign stage_pop  = !fwd_valid_r && !stage_empty;
 
   dbl_fifo #(
@@ -156,6 +156,33 @@ module dbl_data_rsp
   assign o_cmd_count = stage_count;
 
   // ---------------------------------------------------------------------------
+  // Placement
+  // ---------------------------------------------------------------------------
+
+  // One record is placed a cycle, oldest first: the forwarded register, the
+  // staging head, then the command result of this cycle. It is loaded into
+  // the output register when that is free, else written to the prefetch FIFO.
+  // The buffer RAM takes it only while the RAM holds records or the prefetch
+  // FIFO is full, so a hit behind one busy response waits for that response
+  // and not for a RAM round trip as well.
+  logic              place_valid;
+  logic              ram_empty;
+  logic              to_out;
+  logic              to_prefetch;
+  logic              rd_pending_r;
+  logic              pf_full;
+  logic              pf_empty;
+  logic              out_free;
+  logic [ROOM_W-1:0] buf_count_r;
+
+  assign place_valid = fwd_valid_r || !stage_empty || cmd_valid;
+  assign load_rec    = fwd_valid_r ? fwd_rec_r : (!stage_empty ? stage_head : cmd_rec);
+  assign cmd_placed  = !fwd_valid_r && stage_empty;
+  assign ram_empty   = (buf_count_r == '0) && !rd_pending_r;
+  assign to_out      = place_valid && out_free && pf_empty && ram_empty;
+  assign to_prefetch = place_valid && !to_out && ram_empty && !pf_full;
+
+  // ---------------------------------------------------------------------------
   // Buffer RAM
   // ---------------------------------------------------------------------------
 
@@ -163,13 +190,11 @@ module dbl_data_rsp
   logic              buf_rd;
   logic [BUF_AW-1:0] wr_ptr_r;
   logic [BUF_AW-1:0] rd_ptr_r;
-  logic [ROOM_W-1:0] buf_count_r;
-  logic              rd_pending_r;
 
   // The pointers hold random values until the first reset edge, so the RAM
   // is not enabled during reset.
-  assign buf_wr    = i_rst_n && (fwd_valid_r || !stage_empty);
-  assign buf_wdata = fwd_valid_r ? fwd_rec_r : stage_head;
+  assign buf_wr    = i_rst_n && place_valid && !to_out && !to_prefetch;
+  assign buf_wdata = load_rec;
 
   dbl_ram_2p #(
       .DEPTH(RSP_ROOM),
@@ -206,19 +231,20 @@ module dbl_data_rsp
   // Prefetch
   // ---------------------------------------------------------------------------
 
-  // The RAM answers a cycle late, so two records are fetched ahead of the
-  // output register. A read is issued only when the prefetch FIFO will have
-  // room for it, counting the read already in flight.
+  // The RAM answers a cycle late, so a read is issued only when the prefetch
+  // FIFO will have room for it, counting the read already in flight.
+  logic                pf_push;
   logic                pf_pop;
-  logic                pf_full;
-  logic                pf_empty;
   logic [PF_CNT_W-1:0] pf_count;
   logic [  PF_CNT_W:0] pf_claimed;
+  rec_t                pf_data;
 
   assign pf_claimed = (PF_CNT_W + 1)'(pf_count) + (PF_CNT_W + 1)'(rd_pending_r);
   assign buf_rd     = i_rst_n && (buf_count_r != '0)
                    && ((pf_claimed < (PF_CNT_W + 1)'(PF_DEPTH))
                    ||  ((pf_claimed == (PF_CNT_W + 1)'(PF_DEPTH)) && pf_pop));
+  assign pf_push = rd_pending_r || to_prefetch;
+  assign pf_data = rd_pending_r ? buf_rdata : load_rec;
 
   dbl_fifo #(
       .WIDTH(REC_W),
@@ -226,8 +252,8 @@ module dbl_data_rsp
   ) u_prefetch (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (rd_pending_r),
-      .i_data (buf_rdata),
+      .i_push (pf_push),
+      .i_data (pf_data),
       .o_full (pf_full),
       .i_pop  (pf_pop),
       .o_data (pf_head),
@@ -248,20 +274,14 @@ module dbl_data_rsp
   beat_t   out_data_r;
   beat_t   out_next_r;
   logic    out_take;
-  logic    out_free;
   logic    out_load;
-  logic    buf_idle;
+  rec_t    out_rec;
 
   assign out_take = out_valid_r && i_rsp_ready;
   assign out_free = !out_valid_r || (i_rsp_ready && out_last_r);
-
-  // A command result goes straight to the output register only when nothing
-  // older is waiting anywhere in the buffer.
-  assign buf_idle = pf_empty && !rd_pending_r && (buf_count_r == '0) && stage_empty && !fwd_valid_r;
-  assign bypass = out_free && buf_idle && cmd_valid;
-  assign pf_pop = out_free && !pf_empty;
-  assign out_load = pf_pop || bypass;
-  assign load_rec = pf_empty ? cmd_rec : pf_head;
+  assign pf_pop   = out_free && !pf_empty;
+  assign out_load = pf_pop || to_out;
+  assign out_rec  = pf_empty ? load_rec : pf_head;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -269,7 +289,7 @@ module dbl_data_rsp
       out_last_r  <= 1'b0;
     end else if (out_load) begin
       out_valid_r <= 1'b1;
-      out_last_r  <= !load_rec.two;
+      out_last_r  <= !out_rec.two;
     end else if (out_take) begin
       out_valid_r <= !out_last_r;
       out_last_r  <= 1'b1;
@@ -278,12 +298,12 @@ module dbl_data_rsp
 
   always_ff @(posedge i_clk) begin
     if (out_load) begin
-      out_id_r     <= load_rec.id;
-      out_status_r <= load_rec.status;
-      out_slot_r   <= load_rec.slot;
-      out_two_r    <= load_rec.two;
-      out_data_r   <= load_rec.data[0];
-      out_next_r   <= load_rec.data[1];
+      out_id_r     <= out_rec.id;
+      out_status_r <= out_rec.status;
+      out_slot_r   <= out_rec.slot;
+      out_two_r    <= out_rec.two;
+      out_data_r   <= out_rec.data[0];
+      out_next_r   <= out_rec.data[1];
     end else if (out_take) begin
       out_data_r <= out_next_r;
     end
@@ -386,7 +406,15 @@ module dbl_data_rsp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(buf_rd && (buf_count_r == '0)));
 
   a_prefetch_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_pending_r && pf_full && !pf_pop));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pf_push && pf_full));
+
+  a_prefetch_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_pending_r && to_prefetch));
+
+  a_place_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) place_valid |-> $onehot(
+      {to_out, to_prefetch, buf_wr}
+  ));
 `endif
 
 endmodule
