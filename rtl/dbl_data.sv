@@ -79,9 +79,10 @@ module dbl_data
   // Command intake
   // ---------------------------------------------------------------------------
 
-  // One command is taken per cycle, install engine first, then the older of
-  // the tracker and decision commands. An empty queue lets the incoming
-  // command issue in the cycle it arrives.
+  // One command is taken per cycle, the oldest first. A command that was
+  // already waiting when another port's command arrived is older than it.
+  // Commands that arrive together go install engine, tracker, decision. An
+  // empty queue lets the incoming command issue in the cycle it arrives.
   logic                   in_valid;
   dcmd_t                  in_cmd;
   logic                   q_push;
@@ -99,15 +100,20 @@ module dbl_data
 
   // A tracker answer can follow a hit of the same address closely, so a
   // decision command that was waiting before the tracker command arrived
-  // goes first. Responses of one address then leave in request order.
-  logic dec_older_r;
-  logic dec_first;
+  // goes first. Responses of one address then leave in request order. The
+  // same rule against the install engine keeps a hit that was decided before
+  // an install from reading or writing the entry after the install does.
+  logic                   dec_older_r;
+  logic                   dec_before_rep_r;
+  logic                   dec_first;
+  logic                   rep_first;
 
   assign dec_first = i_dec_valid && dec_older_r;
+  assign rep_first = i_rep_valid && !(i_dec_valid && dec_before_rep_r);
 
   always_comb begin
     in_valid = i_rep_valid || i_trk_valid || i_dec_valid;
-    if (i_rep_valid) begin
+    if (rep_first) begin
       in_cmd = i_rep_cmd;
     end else if (i_trk_valid && !dec_first) begin
       in_cmd = i_trk_cmd;
@@ -116,23 +122,25 @@ module dbl_data
     end
   end
 
-  assign o_rep_ready = !q_full;
-  assign o_trk_ready = !q_full && !i_rep_valid && !dec_first;
-  assign o_dec_ready = !q_full && !i_rep_valid && (!i_trk_valid || dec_first);
+  assign o_rep_ready = !q_full && rep_first;
+  assign o_trk_ready = !q_full && !rep_first && !dec_first;
+  assign o_dec_ready = !q_full && !rep_first && (!i_trk_valid || dec_first);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dec_older_r <= 1'b0;
+      dec_older_r      <= 1'b0;
+      dec_before_rep_r <= 1'b0;
     end else begin
-      dec_older_r <= i_dec_valid && !o_dec_ready
-                  && (dec_older_r || !i_trk_valid || o_trk_ready);
+      dec_older_r <= i_dec_valid && !o_dec_ready && (dec_older_r || !i_trk_valid || o_trk_ready);
+      dec_before_rep_r <= i_dec_valid && !o_dec_ready
+                       && (dec_before_rep_r || !i_rep_valid || o_rep_ready);
     end
   end
 
-  assign head_valid  = q_empty ? in_valid : 1'b1;
-  assign head        = q_empty ? in_cmd : q_head;
-  assign q_push      = in_valid && !q_full && !(q_empty && issue);
-  assign q_pop       = !q_empty && issue;
+  assign head_valid = q_empty ? in_valid : 1'b1;
+  assign head       = q_empty ? in_cmd : q_head;
+  assign q_push     = in_valid && !q_full && !(q_empty && issue);
+  assign q_pop      = !q_empty && issue;
 
   dbl_fifo #(
       .WIDTH($bits(dcmd_t)),

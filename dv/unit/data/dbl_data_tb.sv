@@ -471,11 +471,14 @@ module dbl_data_tb;
   // Stimulus and checks
   // ---------------------------------------------------------------------------
 
+  int rep_start;
   int trk_start;
   int dec_start;
+  bit rep_seen;
   bit trk_seen;
   bit dec_seen;
   int dec_overtakes;
+  int rep_overtaken;
 
   always @(posedge clk) begin
     dcmd_t cmd;
@@ -484,28 +487,32 @@ module dbl_data_tb;
     if (rst_n) begin
       cycle++;
 
-      // Command handshakes, one a cycle in port priority
+      // Command handshakes, one a cycle, oldest first. Commands arriving in
+      // one cycle go install engine, tracker, decision.
       taken = 0;
+      if (rep_valid && !rep_seen) rep_start = cycle;
+      if (trk_valid && !trk_seen) trk_start = cycle;
+      if (dec_valid && !dec_seen) dec_start = cycle;
+      rep_seen = rep_valid && !rep_ready;
+      trk_seen = trk_valid && !trk_ready;
+      dec_seen = dec_valid && !dec_ready;
       if (rep_valid && rep_ready) begin
+        if (dec_valid && dec_start < rep_start) fail("install port taken over an older decision");
         accept(rep_cmd);
         taken++;
       end
-      // The older of the tracker and decision commands goes first, the
-      // tracker command when both arrived in one cycle
-      if (trk_valid && !trk_seen) trk_start = cycle;
-      if (dec_valid && !dec_seen) dec_start = cycle;
-      trk_seen = trk_valid && !trk_ready;
-      dec_seen = dec_valid && !dec_ready;
       if (trk_valid && trk_ready) begin
-        if (rep_valid) fail("tracker port taken over the install port");
+        if (rep_valid && !(trk_start < rep_start)) fail("tracker port taken over the install port");
         if (dec_valid && dec_start < trk_start) fail("tracker port taken over an older decision");
+        if (rep_valid) rep_overtaken++;
         accept(trk_cmd);
         taken++;
       end
       if (dec_valid && dec_ready) begin
-        if (rep_valid || (trk_valid && !(dec_start < trk_start)))
+        if ((rep_valid && !(dec_start < rep_start)) || (trk_valid && !(dec_start < trk_start)))
           fail("decision port taken out of priority");
         if (trk_valid) dec_overtakes++;
+        if (rep_valid) rep_overtaken++;
         accept(dec_cmd);
         taken++;
       end
@@ -817,7 +824,9 @@ module dbl_data_tb;
              counts[DC_RESPOND], counts[DC_POOL_TO_WB]);
     $display("memory beats: %0d fill beats, %0d forwarded responses", fill_beats, forwards);
     $display("decision commands taken ahead of a later tracker command: %0d", dec_overtakes);
+    $display("install commands taken after an older command of another port: %0d", rep_overtaken);
     if (dec_overtakes == 0) fail("no decision command was older than a waiting tracker command");
+    if (rep_overtaken == 0) fail("no command was older than a waiting install command");
     if (!quiet()) fail("work left over at the end");
     if (room != RSP_ROOM) fail($sformatf("response room %0d at the end", room));
     if (errors == 0) begin
