@@ -6,5 +6,6 @@ dv/tb/dbl_tb_pkg.sv
 dv/tb/dbl_axi_mem.sv
 dv/tb/dbl_trk_mon.sv
 dv/tb/dbl_stats_mon.sv
+dv/tb/dbl_data_probe.sv
 dv/tb/dbl_tb.sv
 dv/tb/dbl_props.sv

@@ -131,6 +131,11 @@ module dbl_tb;
 
 `ifndef DBL_NETLIST
 
+  dbl_data_probe u_data_probe (
+    .i_clk  (clk),
+    .i_rst_n(tb_if.rst_n)
+  );
+
   assign tb_if.adm_fire   = u_dut.adm_valid && u_dut.adm_ready;
   assign tb_if.adm_replay = u_dut.adm_req.replay;
   assign tb_if.adm_id     = u_dut.adm_req.id;
