@@ -610,13 +610,16 @@ so the counters are zero after reset without clear cycles.
 6. Data Store
 =============
 
-``dbl_data`` executes the commands of its three ports in one order. In a
-cycle where several ports are valid, the install-engine port goes first. The
-tracker port goes ahead of the decision port unless the decision command was
-already waiting when the tracker command arrived, so a tracker's answer never
-overtakes an older hit of the same address. Each port is in order. A
-``DC_MARK`` is reported on ``o_mark_valid`` only when every command taken
-before it, on any port, has finished with the data RAMs.
+``dbl_data`` executes the commands of its three ports in one order, which is
+the order of arrival. A command that was already waiting when the command of
+another port arrived is taken first. Commands that arrive in the same cycle
+are taken install engine, tracker, decision. A tracker's answer therefore
+never overtakes an older hit of the same address, and a hit decided before an
+install reads or writes its entry before the install does. A decision command
+waits behind at most the commands that arrived before it and one command of
+each other port that arrived with it. Each port is in order. A ``DC_MARK`` is
+reported on ``o_mark_valid`` only when every command taken before it, on any
+port, has finished with the data RAMs.
 
 The table below gives the commands.
 
@@ -650,8 +653,34 @@ the command path needs no check of its own. An assertion in ``dbl_data``
 while the first beat of its fill is written and the second is not.
 
 The response buffer holds ``RSP_ROOM`` beats, which is the room admission
-reserves, so no producer waits for the response port. ``o_rsp_done`` names the
-slot and beat count when the last beat of a response leaves the port.
+reserves, so no producer waits for the response port. Responses leave in the
+order their records reach the buffer, one record a cycle, forwarded records
+first, then command results. A record is loaded straight into the output
+register when that is free, or else written into the two-record prefetch FIFO
+in front of it. The buffer RAM is written only while it holds records or the
+prefetch FIFO is full. A hit read therefore reaches the port three cycles
+after it issues when the port is idle, and otherwise its first beat follows
+the last beat of the response ahead of it. ``o_rsp_done`` names the slot and
+beat count when the last beat of a response leaves the port.
+
+The resources after the decision that other partitions share with a hit are
+listed below with the delay each can add to it.
+
+=======================  =====================================================
+Resource                 Delay added to a hit read
+=======================  =====================================================
+Command intake           One cycle for each older command of another port
+Command queue            The older commands ahead of it (at most four)
+Bank port                One cycle for each fill beat or merged-line write of
+                         the same bank in its issue cycle
+Response room            None while ``RSP_ROOM`` is reserved at admission
+Response port            The beats of the responses placed before it
+=======================  =====================================================
+
+A hit cannot pass the records placed before it at the response port. A record
+carries no line address, and a forwarded response or a tracker's answer placed
+earlier can belong to an older request of the same line, whose response must
+leave first (Slice Interface Specification, section 4.1).
 
 7. Miss Entries and Trackers
 ============================
