@@ -10,7 +10,7 @@ module dbl_data_probe
     input logic i_rst_n
 );
 
-  localparam int unsigned SEGMENTS = 3;
+  localparam int unsigned SEGMENTS = 4;
   localparam int unsigned CAUSES = 8;
   localparam int unsigned REPORT_EVERY = 4000;
 
@@ -22,7 +22,10 @@ module dbl_data_probe
   longint cause    [CAUSES];
   longint cycle;
 
-  string SEGMENT_NAME[SEGMENTS] = '{"port_wait", "queue_wait", "issue_to_beat"};
+  string SEGMENT_NAME[SEGMENTS] = '{"port_wait", "queue_wait", "issue_to_beat", "records_ahead"};
+  longint port_busy;
+  longint fwd_records;
+  longint cmd_records;
   string CAUSE_NAME[CAUSES] = '{
       "dec_rep_first", "dec_trk_first", "dec_q_full", "head_bank_fill", "head_bank_s2wr",
       "head_s1_same", "head_rsp_room", "head_other_kind"
@@ -42,6 +45,11 @@ module dbl_data_probe
     s = "";
     for (int c = 0; c < CAUSES; c++) s = {s, $sformatf(" %s=%0d", CAUSE_NAME[c], cause[c])};
     $display("PROBE %0d causes%s", cycle, s);
+    $display("PROBE %0d port_busy %0d forwarded_records %0d command_records %0d", cycle, port_busy,
+             fwd_records, cmd_records);
+    port_busy   = 0;
+    fwd_records = 0;
+    cmd_records = 0;
     for (int g = 0; g < SEGMENTS; g++) for (int v = 0; v < 64; v++) hist[g][v] = 0;
     for (int c = 0; c < CAUSES; c++) cause[c] = 0;
   endfunction
@@ -49,6 +57,12 @@ module dbl_data_probe
   bit enabled;
 
   initial enabled = $test$plusargs("DATA_PROBE");
+
+  initial begin
+    port_busy   = 0;
+    fwd_records = 0;
+    cmd_records = 0;
+  end
 
   always @(posedge i_clk) begin
     if (!enabled) begin
@@ -83,6 +97,16 @@ module dbl_data_probe
       end else if (dbl_tb.u_dut.u_data.head_valid && !dbl_tb.u_dut.u_data.issue) begin
         cause[7]++;
       end
+
+      // Port load
+      if (dbl_tb.u_dut.u_data.o_rsp_valid) port_busy++;
+      if (dbl_tb.u_dut.u_data.u_rsp.fwd_valid) fwd_records++;
+      if (dbl_tb.u_dut.u_data.u_rsp.cmd_valid) cmd_records++;
+      if (dbl_tb.u_dut.u_data.u_rsp.cmd_valid && (dbl_tb.u_dut.u_data.s2_cmd_r.kind == DC_READ)
+          && open_read[dbl_tb.u_dut.u_data.s2_cmd_r.slot])
+        add(3, dbl_tb.u_dut.u_data.u_rsp.buf_count_r + dbl_tb.u_dut.u_data.u_rsp.pf_count
+            + dbl_tb.u_dut.u_data.u_rsp.stage_count + dbl_tb.u_dut.u_data.u_rsp.fwd_valid_r
+            + dbl_tb.u_dut.u_data.u_rsp.out_valid_r);
 
       // First beat
       if (dbl_tb.u_dut.u_data.u_rsp.out_load && open_read[dbl_tb.u_dut.u_data.u_rsp.out_rec.slot]) begin
