@@ -20,6 +20,8 @@ module dbl_quota_formal_top
 
   // Memory
   input  logic                              i_ar_ready,
+  input  logic                              i_free_valid,
+  input  trk_t                              i_free_trk,
   input  logic                              i_r_valid,
   input  trk_t                              i_r_trk,
   input  logic                              i_r_err,
@@ -90,6 +92,10 @@ module dbl_quota_formal_top
   a_beat_bound :
   assume property (@(posedge i_clk) !i_r_valid || trk_busy[i_r_trk]);
 
+  // Trackers are freed only while bound
+  a_free_bound :
+  assume property (@(posedge i_clk) !i_free_valid || trk_busy[i_free_trk]);
+
   // An entry keeps its read request until it is picked
   a_wait_kept :
   assume property (@(posedge i_clk) !started_r || ((u_read.waiting_r & ~i_ar_req) == '0));
@@ -111,6 +117,8 @@ module dbl_quota_formal_top
     .o_ar_addr     (ar_addr),
     .i_rid         (i_r_trk),
     .o_rid_ent     (rid_ent),
+    .i_free_valid  (i_free_valid),
+    .i_free_trk    (i_free_trk),
     .i_beat        (i_beat),
     .i_read_err    (i_read_err),
     .i_fill        ('0),

@@ -251,10 +251,12 @@ module dbl_mshr
   logic                    r_err_r;
   logic                    r_last_r;
   logic                    r_load;
+  logic                    r_free;
   logic [TRACKERS-1:0]     trk_busy;
 
   assign o_axi_rready = (!r_valid_r || i_rbeat_ready) && i_rst_n;
   assign r_load       = i_axi_rvalid && o_axi_rready;
+  assign r_free       = r_load && i_axi_rlast;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -348,6 +350,8 @@ module dbl_mshr
       .o_ar_addr        (ar_addr),
       .i_rid            (trk_t'(i_axi_rid)),
       .o_rid_ent        (rid_ent),
+      .i_free_valid     (r_free),
+      .i_free_trk       (trk_t'(i_axi_rid)),
       .i_r_valid        (r_valid_r),
       .i_r_trk          (r_trk_r),
       .i_r_ent          (r_ent_r),

@@ -102,6 +102,8 @@ module dbl_mshr_ent
   // Read beats
   input  trk_t                             i_rid,
   output ent_t                             o_rid_ent,
+  input  logic                             i_free_valid,
+  input  trk_t                             i_free_trk,
   input  logic                             i_r_valid,
   input  trk_t                             i_r_trk,
   input  ent_t                             i_r_ent,
@@ -427,6 +429,8 @@ module dbl_mshr_ent
       .o_ar_addr     (o_ar_addr),
       .i_rid         (i_rid),
       .o_rid_ent     (o_rid_ent),
+      .i_free_valid  (i_free_valid),
+      .i_free_trk    (i_free_trk),
       .i_beat        (beat_r),
       .i_read_err    (read_err_r),
       .i_fill        (fill_kind),

@@ -31,6 +31,10 @@ module dbl_mshr_read
     input  trk_t i_rid,
     output ent_t o_rid_ent,
 
+    // Last beat accepted at the read data port
+    input logic i_free_valid,
+    input trk_t i_free_trk,
+
     // Entry fields of a beat
     input logic  [MISS_ENTRIES-1:0] i_beat,
     input logic  [MISS_ENTRIES-1:0] i_read_err,
@@ -81,8 +85,8 @@ module dbl_mshr_read
   count_t [  PARTITIONS-1:0] held_nxt;
   count_t                    free_r;
   count_t                    free_nxt;
-  logic   [MISS_ENTRIES-1:0] older_r         [MISS_ENTRIES];
-  logic   [MISS_ENTRIES-1:0] older_nxt       [MISS_ENTRIES];
+  logic   [MISS_ENTRIES-1:0] older_r       [MISS_ENTRIES];
+  logic   [MISS_ENTRIES-1:0] older_nxt     [MISS_ENTRIES];
   logic   [MISS_ENTRIES-1:0] waiting_r;
   logic   [  PARTITIONS-1:0] quota_r;
   logic   [  PARTITIONS-1:0] quota_self_r;
@@ -100,39 +104,145 @@ module dbl_mshr_read
   // that cycle is not in it yet, so three more versions are registered beside
   // it: for the partition that bound, and for the others after a bind from
   // below or above the binding partition's minimum. The bound partition picks
-  // among them. Frees in that cycle only loosen the quota.
-  sum_t                      reserve;
-  count_t                    gap             [  PARTITIONS];
-  logic   [  PARTITIONS-1:0] below_min;
-  logic   [  PARTITIONS-1:0] quota_nxt;
-  logic   [  PARTITIONS-1:0] quota_self_nxt;
-  logic   [  PARTITIONS-1:0] quota_below_nxt;
-  logic   [  PARTITIONS-1:0] quota_above_nxt;
-  logic   [  PARTITIONS-1:0] quota;
+  // among them.
+  //
+  // A tracker freed at the port in the same cycle is counted in all four
+  // versions, so the next pick can bind it. Each version is computed for no
+  // free, a free in its own partition, and a free in another partition at or
+  // below its minimum or above it. The free only selects at the register
+  // input.
+  typedef struct packed {
+    logic plain;
+    logic self;
+    logic below;
+    logic above;
+  } quota_set_t;
+
+  // A version is built from the count tests of its partition and from three
+  // margins of the free count over the reserve. The margins are shared by
+  // all partitions, so the offsets of the cases stay off the reserve adder.
+  function automatic quota_set_t quota_of(logic fits, logic fits_next, logic below,
+                                          logic below_next, logic free_one, logic free_two,
+                                          logic room, logic room_next);
+    quota_set_t set;
+    set.plain = fits && free_one && (below || room);
+    set.self  = fits_next && free_two && (below_next || (below ? room : room_next));
+    set.below = fits && free_two && (below || room);
+    set.above = fits && free_two && (below || room_next);
+    return set;
+  endfunction
+
+  sum_t                        reserve;
+  count_t                      gap             [PARTITIONS];
+  logic       [PARTITIONS-1:0] below_min;
+  logic       [PARTITIONS-1:0] at_min;
+  logic       [PARTITIONS-1:0] below_next;
+  logic       [PARTITIONS-1:0] fits;
+  logic       [PARTITIONS-1:0] fits_next;
+  logic       [PARTITIONS-1:0] fits_freed;
+  logic                        free_one;
+  logic                        free_two;
+  logic                        margin_ge0;
+  logic                        margin_gt0;
+  logic                        margin_gt1;
+  quota_set_t [PARTITIONS-1:0] set_none;
+  quota_set_t [PARTITIONS-1:0] set_own;
+  quota_set_t [PARTITIONS-1:0] set_other_at;
+  quota_set_t [PARTITIONS-1:0] set_other_above;
+  quota_set_t [PARTITIONS-1:0] set_nxt;
+  logic       [PARTITIONS-1:0] free_part_vec;
+  logic                        free_at_min;
+  logic       [PARTITIONS-1:0] bind_below;
+  part_t                       free_part;
+  logic       [PARTITIONS-1:0] quota_nxt;
+  logic       [PARTITIONS-1:0] quota_self_nxt;
+  logic       [PARTITIONS-1:0] quota_below_nxt;
+  logic       [PARTITIONS-1:0] quota_above_nxt;
+  logic       [PARTITIONS-1:0] quota;
 
   always_comb begin
     reserve = '0;
     for (int p = 0; p < PARTITIONS; p++) begin
-      below_min[p] = held_r[p] < count_t'(i_part_min[p]);
-      gap[p] = below_min[p] ? count_t'(i_part_min[p]) - held_r[p] : '0;
+      below_min[p]  = held_r[p] < count_t'(i_part_min[p]);
+      at_min[p]     = held_r[p] <= count_t'(i_part_min[p]);
+      below_next[p] = held_r[p] + count_t'(1) < count_t'(i_part_min[p]);
+      fits[p]       = held_r[p] < count_t'(i_part_max[p]);
+      fits_next[p]  = held_r[p] + count_t'(1) < count_t'(i_part_max[p]);
+      fits_freed[p] = held_r[p] <= count_t'(i_part_max[p]);
+      gap[p]        = below_min[p] ? count_t'(i_part_min[p]) - held_r[p] : '0;
       reserve += sum_t'(gap[p]);
     end
 
+    // Free count against the reserve
+    free_one   = free_r >= count_t'(1);
+    free_two   = free_r >= count_t'(2);
+    margin_ge0 = sum_t'(free_r) >= reserve;
+    margin_gt0 = sum_t'(free_r) > reserve;
+    margin_gt1 = sum_t'(free_r) > reserve + sum_t'(1);
+
+    // Four cases of the free
     for (int p = 0; p < PARTITIONS; p++) begin
-      quota_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
-                  && (free_r >= count_t'(1))
-                  && (below_min[p] || (sum_t'(free_r) > reserve));
-      quota_self_nxt[p] = (held_r[p] + count_t'(1) < count_t'(i_part_max[p]))
-                       && (free_r >= count_t'(2))
-                       && ((held_r[p] + count_t'(1) < count_t'(i_part_min[p]))
-                        || (below_min[p] ? (sum_t'(free_r) > reserve)
-                                         : (sum_t'(free_r) > reserve + sum_t'(1))));
-      quota_below_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
-                        && (free_r >= count_t'(2))
-                        && (below_min[p] || (sum_t'(free_r) > reserve));
-      quota_above_nxt[p] = (held_r[p] < count_t'(i_part_max[p]))
-                        && (free_r >= count_t'(2))
-                        && (below_min[p] || (sum_t'(free_r) > reserve + sum_t'(1)));
+      set_none[p] = quota_of(
+        .fits(fits[p]),
+        .fits_next(fits_next[p]),
+        .below(below_min[p]),
+        .below_next(below_next[p]),
+        .free_one(free_one),
+        .free_two(free_two),
+        .room(margin_gt0),
+        .room_next(margin_gt1)
+      );
+      set_own[p] = quota_of(
+        .fits(fits_freed[p]),
+        .fits_next(fits[p]),
+        .below(at_min[p]),
+        .below_next(below_min[p]),
+        .free_one(1'b1),
+        .free_two(free_one),
+        .room(at_min[p] ? margin_gt0 : margin_ge0),
+        .room_next(at_min[p] ? margin_gt1 : margin_gt0)
+      );
+      set_other_at[p] = quota_of(
+        .fits(fits[p]),
+        .fits_next(fits_next[p]),
+        .below(below_min[p]),
+        .below_next(below_next[p]),
+        .free_one(1'b1),
+        .free_two(free_one),
+        .room(margin_gt0),
+        .room_next(margin_gt1)
+      );
+      set_other_above[p] = quota_of(
+        .fits(fits[p]),
+        .fits_next(fits_next[p]),
+        .below(below_min[p]),
+        .below_next(below_next[p]),
+        .free_one(1'b1),
+        .free_two(free_one),
+        .room(margin_ge0),
+        .room_next(margin_gt0)
+      );
+    end
+
+    // Late select by the free
+    free_part     = bound_part_r[i_free_trk];
+    free_part_vec = i_free_valid ? PARTITIONS'(1) << free_part : '0;
+    free_at_min   = |(free_part_vec & at_min);
+    for (int p = 0; p < PARTITIONS; p++) begin
+      if (!i_free_valid) begin
+        set_nxt[p] = set_none[p];
+      end else if (free_part_vec[p]) begin
+        set_nxt[p] = set_own[p];
+      end else if (free_at_min) begin
+        set_nxt[p] = set_other_at[p];
+      end else begin
+        set_nxt[p] = set_other_above[p];
+      end
+      quota_nxt[p]       = set_nxt[p].plain;
+      quota_self_nxt[p]  = set_nxt[p].self;
+      quota_below_nxt[p] = set_nxt[p].below;
+      quota_above_nxt[p] = set_nxt[p].above;
+      bind_below[p]      = free_part_vec[p] ? at_min[p] : below_min[p];
     end
 
     quota = quota_r;
@@ -319,13 +429,15 @@ module dbl_mshr_read
   // Tracker next state
   // ---------------------------------------------------------------------------
 
-  // A tracker freed by a last beat is bound again from the next cycle on
+  // A tracker is freed when its last beat is accepted at the port, while
+  // that beat still waits in the read data register. The beat keeps the
+  // entry it looked up, so the tracker can be bound again from the next cycle.
   always_comb begin
     busy_nxt = busy_r;
     free_nxt = free_r;
 
-    if (r_last) begin
-      busy_nxt[i_r_trk] = 1'b0;
+    if (i_free_valid) begin
+      busy_nxt[i_free_trk] = 1'b0;
       free_nxt += count_t'(1);
     end
 
@@ -343,7 +455,7 @@ module dbl_mshr_read
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
       held_up[p]   = ar_load && pick_part_vec[p];
-      held_down[p] = r_last && (bound_part_r[i_r_trk] == part_t'(p));
+      held_down[p] = free_part_vec[p];
       if (held_up[p] && !held_down[p]) begin
         held_nxt[p] = held_r[p] + count_t'(1);
       end else if (held_down[p] && !held_up[p]) begin
@@ -387,7 +499,7 @@ module dbl_mshr_read
       quota_above_r <= quota_above_nxt;
       bind_r        <= ar_load;
       bind_part_r   <= pick_part;
-      bind_below_r  <= |(pick_part_vec & below_min);
+      bind_below_r  <= |(pick_part_vec & bind_below);
       o_rd_err      <= r_last && r_err_any;
       for (int e = 0; e < MISS_ENTRIES; e++) begin
         older_r[e] <= older_nxt[e];
@@ -424,15 +536,20 @@ module dbl_mshr_read
 `ifndef SYNTHESIS
   count_t busy_count;
   count_t held_sum;
+  sum_t   held_gap_sum;
 
   always_comb begin
-    busy_count = '0;
-    held_sum   = '0;
+    busy_count   = '0;
+    held_sum     = '0;
+    held_gap_sum = '0;
     for (int t = 0; t < TRACKERS; t++) begin
       busy_count += count_t'(busy_r[t]);
     end
     for (int p = 0; p < PARTITIONS; p++) begin
       held_sum += held_r[p];
+      if (held_r[p] < count_t'(i_part_min[p])) begin
+        held_gap_sum += sum_t'(count_t'(i_part_min[p]) - held_r[p]);
+      end
     end
   end
 
@@ -454,12 +571,18 @@ module dbl_mshr_read
     (busy_count + free_r == count_t'(TRACKERS)) && (held_sum == busy_count))
   else $error("dbl_mshr_read: tracker counts disagree");
 
+  // A last beat in the read data register has already freed its tracker
   a_beat_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_r_valid |-> busy_r[i_r_trk] && (bound_ent_r[i_r_trk] == i_r_ent))
+    i_r_valid && !r_beat |-> busy_r[i_r_trk] && (bound_ent_r[i_r_trk] == i_r_ent))
   else $error("dbl_mshr_read: read beat of an unbound tracker");
 
-  // An entry has a tracker exactly while its read is outstanding
+  a_free_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> busy_r[i_free_trk])
+  else $error("dbl_mshr_read: free of an unbound tracker");
+
+  // An entry has a tracker while its read is outstanding, up to the
+  // acceptance of its last beat
   logic [MISS_ENTRIES-1:0] bound_once;
   logic [MISS_ENTRIES-1:0] bound_twice;
 
@@ -474,10 +597,31 @@ module dbl_mshr_read
     end
   end
 
+  logic [MISS_ENTRIES-1:0] last_waiting;
+
+  assign last_waiting = (i_r_valid && r_beat) ? r_sel : '0;
+
   a_bound_iff_reading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (bound_once == i_rdata) && (bound_twice == '0))
+    (bound_once == (i_rdata & ~last_waiting)) && (bound_twice == '0))
   else $error("dbl_mshr_read: tracker binding differs from the outstanding reads");
+
+  // The frees and the bind of the last cycle are both in the quota, so it
+  // matches the rule on the current counts, except in the first cycle after
+  // reset or after a change of the limits
+  logic [PARTITIONS-1:0] rule_quota;
+
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      rule_quota[p] = (held_r[p] < count_t'(i_part_max[p])) && (free_r != '0)
+                   && ((held_r[p] < count_t'(i_part_min[p])) || (sum_t'(free_r) > held_gap_sum));
+    end
+  end
+
+  a_quota_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && $stable(i_part_min) && $stable(i_part_max) |-> quota == rule_quota)
+  else $error("dbl_mshr_read: tracker quota differs from the rule on the counts");
 
   a_pick_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |-> $onehot(pick_vec))
