@@ -776,8 +776,11 @@ age matrix orders the set. An entry entering the set is younger than every
 entry already in it, and entries entering in the same cycle are ordered by
 index. An entry whose waits are met in the cycle after its decision loads its
 address in that cycle, so its AR is valid two cycles after the decision. The
-tracker is freed in the cycle its last R beat is taken, whatever the
-response, and the next load can bind it in the following cycle.
+tracker is freed in the cycle its last R beat is accepted at the port,
+whatever the response, and the next load can bind it in the following cycle.
+Its next AR handshake can therefore come two cycles after the last beat. The
+beat itself waits in the read data register with the entry it looked up at
+the port, so a new bind of the tracker cannot redirect it.
 
 The load and the bind are decided in one cycle, from registers wherever the
 order allows it:
@@ -806,14 +809,18 @@ them.
 Partition ``p`` may bind a tracker while its bound trackers ``T[p]`` are
 below ``MAX[p]``, at least one tracker is free, and either ``T[p] < MIN[p]``
 or the free trackers exceed the sum over all partitions of
-``max(MIN[q] - T[q], 0)``. The test is registered, so it misses the bind and
-the frees of the previous cycle. Beside it three corrected tests are
-registered: one for the partition that binds, and one for every other
-partition after a bind from below and from above the binding partition's
-minimum. After a bind the registered partition of that bind selects among
-them, so the test is exact but for the frees, which only loosen it. A
-partition below its minimum is therefore never held off by the binds of other
-partitions while a tracker is free.
+``max(MIN[q] - T[q], 0)``. The test is registered from the counts of the
+previous cycle. Beside it three corrected tests are registered: one for the
+partition that binds, and one for every other partition after a bind from
+below and from above the binding partition's minimum. After a bind the
+registered partition of that bind selects among them. A free in the previous
+cycle is counted before the registers. Each of the four tests is computed
+for no free, for a free in its own partition, and for a free in another
+partition at or below its minimum or above it, and the free tracker's
+partition selects at the register input. The test in use is thus exactly
+the rule on the current counts (``a_quota_exact``), except in the cycle after
+a change of the limits. A partition below its minimum is never held off by
+the binds of other partitions while a tracker is free.
 
 Read beats are registered at the port together with the miss entry bound to
 their ARID, so the entry lookup and the fill address start from registers.
@@ -1174,7 +1181,20 @@ waits for it through its own flag.
 The tracker quota counts bound trackers per partition in registers
 (``held_r``) beside a free count, and the registered quota test is computed
 from them with the sum of unused minimums. The AR pick and the bind take
-the registered and late parts of their inputs apart, as section 7.3 gives. The free-entry search for the
+the registered and late parts of their inputs apart, as section 7.3 gives.
+The free of a tracker at the port (``rlast`` accepted) reaches only the busy
+vector, the counts and the select in front of the quota registers.
+
+The table below gives the path of a freed tracker to its next AR, in cycles
+from the last R beat at the port.
+
+=====  ==========================================================
+Cycle  Step
+=====  ==========================================================
+0      ``rlast`` accepted, busy bit, counts and quota selected
+1      Tracker free in ``busy_r``, quota registers count it, bind
+2      ``o_axi_arvalid`` from the AR register, handshake
+=====  ========================================================== The free-entry search for the
 decision is a tree over ``MISS_ENTRIES`` padded to a power of two.
 
 9.7 Registers and region walker

@@ -142,11 +142,12 @@ the held operation and checks the redraw and replay rules of property 5
 ``dbl_quota_formal_top`` (``formal/dbl_quota_formal_top.sv``, file list
 ``formal/quota.f``) holds the read issue unit ``dbl_mshr_read``, which binds
 trackers to miss entries at AR issue. Every input is free in every cycle:
-the entries that ask for a read and their partitions, the AR handshake and
-the read beats. Two assumptions restrict them. The minimums and maximums are
-constants of the trace that follow the register rules (every maximum from 1
-to ``TRACKERS`` and at least its minimum, the minimums summing to at most
-``TRACKERS - 1``), and a read beat names a bound tracker. The checker module
+the entries that ask for a read and their partitions, the AR handshake, the
+read beats and the tracker frees at the port. Three assumptions restrict
+them. The minimums and maximums are constants of the trace that follow the
+register rules (every maximum from 1 to ``TRACKERS`` and at least its
+minimum, the minimums summing to at most ``TRACKERS - 1``), a read beat
+names a bound tracker, and so does a free. The checker module
 ``dbl_quota_check`` (``formal/dbl_quota_check.sv``) is bound into every
 ``dbl_mshr_read`` by a ``bind`` statement and holds the assertions of the
 table below. Its checks wait after a change of a minimum until every tracker
