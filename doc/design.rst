@@ -1182,8 +1182,12 @@ The tracker quota counts bound trackers per partition in registers
 (``held_r``) beside a free count, and the registered quota test is computed
 from them with the sum of unused minimums. The AR pick and the bind take
 the registered and late parts of their inputs apart, as section 7.3 gives.
-The free of a tracker at the port (``rlast`` accepted) reaches only the busy
-vector, the counts and the select in front of the quota registers.
+The free count is subtracted in the same adder tree as the unused
+minimums, and the three margins that the quota versions need (the free
+count at least the reserve, above it, and above it by two) are read from the
+sign and low bits of that one result. The free of a tracker at the port
+(``rlast`` accepted) reaches only the busy vector, the counts and the select
+in front of the quota registers.
 
 The table below gives the path of a freed tracker to its next AR, in cycles
 from the last R beat at the port.

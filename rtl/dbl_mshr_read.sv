@@ -72,6 +72,7 @@ module dbl_mshr_read
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [SUM_W:0] balance_t;
 
   // ---------------------------------------------------------------------------
   // State
@@ -121,6 +122,8 @@ module dbl_mshr_read
   // A version is built from the count tests of its partition and from three
   // margins of the free count over the reserve. The margins are shared by
   // all partitions, so the offsets of the cases stay off the reserve adder.
+  // The free count is the first term of the reserve sum, so each margin is
+  // read from the sign and low bits of one result.
   function automatic quota_set_t quota_of(logic fits, logic fits_next, logic below,
                                           logic below_next, logic free_one, logic free_two,
                                           logic room, logic room_next);
@@ -132,7 +135,7 @@ module dbl_mshr_read
     return set;
   endfunction
 
-  sum_t                        reserve;
+  balance_t                    balance;
   count_t                      gap             [PARTITIONS];
   logic       [PARTITIONS-1:0] below_min;
   logic       [PARTITIONS-1:0] at_min;
@@ -161,7 +164,7 @@ module dbl_mshr_read
   logic       [PARTITIONS-1:0] quota;
 
   always_comb begin
-    reserve = '0;
+    balance = balance_t'(free_r);
     for (int p = 0; p < PARTITIONS; p++) begin
       below_min[p]  = held_r[p] < count_t'(i_part_min[p]);
       at_min[p]     = held_r[p] <= count_t'(i_part_min[p]);
@@ -170,15 +173,15 @@ module dbl_mshr_read
       fits_next[p]  = held_r[p] + count_t'(1) < count_t'(i_part_max[p]);
       fits_freed[p] = held_r[p] <= count_t'(i_part_max[p]);
       gap[p]        = below_min[p] ? count_t'(i_part_min[p]) - held_r[p] : '0;
-      reserve += sum_t'(gap[p]);
+      balance -= balance_t'(gap[p]);
     end
 
     // Free count against the reserve
     free_one   = free_r >= count_t'(1);
     free_two   = free_r >= count_t'(2);
-    margin_ge0 = sum_t'(free_r) >= reserve;
-    margin_gt0 = sum_t'(free_r) > reserve;
-    margin_gt1 = sum_t'(free_r) > reserve + sum_t'(1);
+    margin_ge0 = !balance[SUM_W];
+    margin_gt0 = margin_ge0 && (balance != '0);
+    margin_gt1 = margin_ge0 && (balance[SUM_W-1:1] != '0);
 
     // Four cases of the free
     for (int p = 0; p < PARTITIONS; p++) begin
