@@ -1184,10 +1184,13 @@ from them with the sum of unused minimums. The AR pick and the bind take
 the registered and late parts of their inputs apart, as section 7.3 gives.
 The free count is subtracted in the same adder tree as the unused
 minimums, and the three margins that the quota versions need (the free
-count at least the reserve, above it, and above it by two) are read from the
+count at least the reserve, above it, and at least two above it) are read from the
 sign and low bits of that one result. The free of a tracker at the port
 (``rlast`` accepted) reaches only the busy vector, the counts and the select
 in front of the quota registers.
+
+The free-entry search for the decision is a tree over ``MISS_ENTRIES``
+padded to a power of two.
 
 The table below gives the path of a freed tracker to its next AR, in cycles
 from the last R beat at the port.
@@ -1198,8 +1201,7 @@ Cycle  Step
 0      ``rlast`` accepted, busy bit, counts and quota selected
 1      Tracker free in ``busy_r``, quota registers count it, bind
 2      ``o_axi_arvalid`` from the AR register, handshake
-=====  ========================================================== The free-entry search for the
-decision is a tree over ``MISS_ENTRIES`` padded to a power of two.
+=====  ==========================================================
 
 9.7 Registers and region walker
 -------------------------------
