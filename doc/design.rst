@@ -1184,8 +1184,8 @@ from them with the sum of unused minimums. The AR pick and the bind take
 the registered and late parts of their inputs apart, as section 7.3 gives.
 The free count is subtracted in the same adder tree as the unused
 minimums, and the three margins that the quota versions need (the free
-count at least the reserve, above it, and at least two above it) are read from the
-sign and low bits of that one result. The free of a tracker at the port
+count at least the reserve, above it, and at least two above it) are read
+from the sign and low bits of that one result. The free of a tracker at the port
 (``rlast`` accepted) reaches only the busy vector, the counts and the select
 in front of the quota registers.
 
