@@ -124,14 +124,16 @@ module dbl_mshr_read
   // all partitions, so the offsets of the cases stay off the reserve adder.
   // The free count is the first term of the reserve sum, so each margin is
   // read from the sign and low bits of one result.
-  function automatic quota_set_t quota_of(logic fits, logic fits_next, logic below,
-                                          logic below_next, logic free_one, logic free_two,
-                                          logic room, logic room_next);
+  function automatic quota_set_t quota_of(logic part_fits, logic part_fits_next,
+                                          logic part_below, logic part_below_next,
+                                          logic margin_one, logic margin_two,
+                                          logic margin_room, logic margin_room_next);
     quota_set_t set;
-    set.plain = fits && free_one && (below || room);
-    set.self  = fits_next && free_two && (below_next || (below ? room : room_next));
-    set.below = fits && free_two && (below || room);
-    set.above = fits && free_two && (below || room_next);
+    set.plain = part_fits && margin_one && (part_below || margin_room);
+    set.self  = part_fits_next && margin_two
+             && (part_below_next || (part_below ? margin_room : margin_room_next));
+    set.below = part_fits && margin_two && (part_below || margin_room);
+    set.above = part_fits && margin_two && (part_below || margin_room_next);
     return set;
   endfunction
 
@@ -186,44 +188,44 @@ module dbl_mshr_read
     // Four cases of the free
     for (int p = 0; p < PARTITIONS; p++) begin
       set_none[p] = quota_of(
-        .fits(fits[p]),
-        .fits_next(fits_next[p]),
-        .below(below_min[p]),
-        .below_next(below_next[p]),
-        .free_one(free_one),
-        .free_two(free_two),
-        .room(margin_gt0),
-        .room_next(margin_gt1)
+        .part_fits(fits[p]),
+        .part_fits_next(fits_next[p]),
+        .part_below(below_min[p]),
+        .part_below_next(below_next[p]),
+        .margin_one(free_one),
+        .margin_two(free_two),
+        .margin_room(margin_gt0),
+        .margin_room_next(margin_gt1)
       );
       set_own[p] = quota_of(
-        .fits(fits_freed[p]),
-        .fits_next(fits[p]),
-        .below(at_min[p]),
-        .below_next(below_min[p]),
-        .free_one(1'b1),
-        .free_two(free_one),
-        .room(at_min[p] ? margin_gt0 : margin_ge0),
-        .room_next(at_min[p] ? margin_gt1 : margin_gt0)
+        .part_fits(fits_freed[p]),
+        .part_fits_next(fits[p]),
+        .part_below(at_min[p]),
+        .part_below_next(below_min[p]),
+        .margin_one(1'b1),
+        .margin_two(free_one),
+        .margin_room(at_min[p] ? margin_gt0 : margin_ge0),
+        .margin_room_next(at_min[p] ? margin_gt1 : margin_gt0)
       );
       set_other_at[p] = quota_of(
-        .fits(fits[p]),
-        .fits_next(fits_next[p]),
-        .below(below_min[p]),
-        .below_next(below_next[p]),
-        .free_one(1'b1),
-        .free_two(free_one),
-        .room(margin_gt0),
-        .room_next(margin_gt1)
+        .part_fits(fits[p]),
+        .part_fits_next(fits_next[p]),
+        .part_below(below_min[p]),
+        .part_below_next(below_next[p]),
+        .margin_one(1'b1),
+        .margin_two(free_one),
+        .margin_room(margin_gt0),
+        .margin_room_next(margin_gt1)
       );
       set_other_above[p] = quota_of(
-        .fits(fits[p]),
-        .fits_next(fits_next[p]),
-        .below(below_min[p]),
-        .below_next(below_next[p]),
-        .free_one(1'b1),
-        .free_two(free_one),
-        .room(margin_ge0),
-        .room_next(margin_gt0)
+        .part_fits(fits[p]),
+        .part_fits_next(fits_next[p]),
+        .part_below(below_min[p]),
+        .part_below_next(below_next[p]),
+        .margin_one(1'b1),
+        .margin_two(free_one),
+        .margin_room(margin_ge0),
+        .margin_room_next(margin_gt0)
       );
     end
 
@@ -551,7 +553,7 @@ module dbl_mshr_read
     for (int p = 0; p < PARTITIONS; p++) begin
       held_sum += held_r[p];
       if (held_r[p] < count_t'(i_part_min[p])) begin
-        held_gap_sum += sum_t'(count_t'(i_part_min[p]) - held_r[p]);
+        held_gap_sum += sum_t'(i_part_min[p]) - sum_t'(held_r[p]);
       end
     end
   end
