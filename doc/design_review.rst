@@ -286,7 +286,7 @@ The table below lists the findings.
        install.
      - high
      - Amended design: a held reservation that its replayed primary does not
-       use is given back at that decision. Not built.
+       use is given back at that decision. Built with the reservation.
      - ``u2_locked_uncached``, ``u2_conflict_uncached``: pass
    * - U3
      - A parked request keeps set indices across a key swap and installs
@@ -302,9 +302,9 @@ The table below lists the findings.
        reservation is taken can be handed out twice.
      - high
      - Amended design: every user of an entry reserves it, and a freed entry
-       goes to the oldest waiting tracker before any new reservation. Not
-       built.
-     - ``u4a_clean_inv_hit`` (layout fails, listed), ``u4b_free_race``,
+       goes to the oldest waiting miss entry before any new reservation.
+       Built with the reservation.
+     - ``u4a_clean_inv_hit`` (formal size and 128 KB), ``u4b_free_race``,
        ``u4c_uncached_write``: pass
    * - U5
      - A miss waits for an entry and for the write-back of its own address,
@@ -312,7 +312,7 @@ The table below lists the findings.
        giving two responses.
      - high
      - Amended design: a waiting tracker answered MEM_ERR gives up its wait
-       or its held reservation. Not built.
+       or its held reservation. Built with the reservation.
      - ``u5_wb_err_read``: passes
    * - U6
      - A Clean-Invalidate of another domain takes a new tracker although a
