@@ -174,9 +174,9 @@ module dbl_mshr_wbb
   wbb_t                    aw_pick;
   logic                    aw_load;
   logic                    aw_valid_r;
+  logic                    aw_take;
   wbb_t                    aw_idx_r;
   addr_t                   aw_addr_r;
-  logic                    aw_take;
 
   // An entry waits for every older entry of its address to finish, so one
   // write per address is outstanding and write-backs keep their order. It
@@ -295,6 +295,9 @@ module dbl_mshr_wbb
   logic [WBUF_W-1:0]       wbuf_head;
   logic [WBUF_CNT_W-1:0]   wbuf_count;
   logic                    w_take;
+  logic                    w_last_take;
+  logic [ORDER_CNT_W-1:0]  aw_open_r;
+  logic [ORDER_CNT_W-1:0]  aw_open_nxt;
 
   dbl_fifo #(
       .WIDTH(WBB_W),
@@ -302,14 +305,18 @@ module dbl_mshr_wbb
   ) u_order (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_push  (aw_take),
-      .i_data  (aw_idx_r),
+      .i_push  (aw_load),
+      .i_data  (aw_pick),
       .o_full  (order_full),
       .i_pop   (order_pop),
       .o_data  (order_head),
       .o_empty (order_empty),
       .o_count (order_count)
   );
+
+  // An entry joins the data order when its address is loaded, so the beat
+  // reads start in the cycle of the AW. A beat leaves only once the AW of its
+  // burst has been taken, counted in aw_open_r.
 
   // The beat buffer counts reads still in the RAM, so it never overflows.
   always_comb begin
@@ -318,7 +325,26 @@ module dbl_mshr_wbb
                    < (WBUF_CNT_W + 1)'(WBUF_DEPTH));
     ram_rd_addr = {order_head, beat_sel_r};
     order_pop   = ram_rd_en && beat_sel_r;
-    w_take      = !wbuf_empty && i_axi_wready;
+    w_take      = o_axi_wvalid && i_axi_wready;
+    w_last_take = w_take && o_axi_wlast;
+  end
+
+  // AW handshakes ahead of the data
+  always_comb begin
+    aw_open_nxt = aw_open_r;
+    if (aw_take && !w_last_take) begin
+      aw_open_nxt = aw_open_r + ORDER_CNT_W'(1);
+    end else if (!aw_take && w_last_take) begin
+      aw_open_nxt = aw_open_r - ORDER_CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_open_r <= '0;
+    end else begin
+      aw_open_r <= aw_open_nxt;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -350,7 +376,7 @@ module dbl_mshr_wbb
       .o_count (wbuf_count)
   );
 
-  assign o_axi_wvalid = !wbuf_empty;
+  assign o_axi_wvalid = !wbuf_empty && (aw_open_r != '0);
   assign o_axi_wdata  = wbuf_head[BEAT_W-1:0];
   assign o_axi_wstrb  = wbuf_head[BEAT_W+:BE_W];
   assign o_axi_wlast  = wbuf_head[RAM_WIDTH];
@@ -442,7 +468,7 @@ module dbl_mshr_wbb
   else $error("dbl_mshr_wbb: beat write to an idle entry");
 
   a_order_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take |-> !order_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_load |-> !order_full)
   else $error("dbl_mshr_wbb: write order queue overflow");
 
   a_wbuf_room :
@@ -457,6 +483,11 @@ module dbl_mshr_wbb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && !i_alloc_valid |-> o_req_grant)
   else $error("dbl_mshr_wbb: reserved uncached write refused");
+
+  a_aw_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (w_last_take |-> (aw_open_r != '0)) and (32'(aw_open_r) <= WBB_ENTRIES))
+  else $error("dbl_mshr_wbb: write data without its address");
 
   a_order_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(order_count) <= WBB_ENTRIES)

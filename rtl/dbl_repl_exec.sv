@@ -130,11 +130,13 @@ module dbl_repl_exec
 
   maint_op_t [             1:0] maint_r;
   maint_op_t [             1:0] maint_nxt;
+  maint_op_t [             1:0] maint_step;
   logic                         maint_retire_r;
   logic                         maint_retire_nxt;
   logic                         maint_busy;
   logic                         maint_free;
   logic                         maint_load;
+  logic                         read_early;
   tag_t                         new_tag;
 
   logic                         pair_kind;
@@ -162,6 +164,12 @@ module dbl_repl_exec
   dcmd_t                        out_r;
   dcmd_t                        out_nxt;
   logic                         out_load;
+  logic                         mark_pend_r;
+  logic                         mark_pend_nxt;
+  seq_t                         mark_seq_r;
+  logic                         mark_defer;
+  jobs_t                        exec_jobs_kept;
+  jobs_t                        exec_jobs_rest;
 
   logic                         wbb_fire;
   logic                         rel_done_r;
@@ -278,52 +286,65 @@ module dbl_repl_exec
     end
   end
 
-  // A dirty victim's tag is read first, and the tag writes wait until its WBB
-  // entry is taken, so a later miss on the victim's address finds the entry.
+  // A dirty victim's tag is read first, and its tag writes are loaded in the
+  // cycle its WBB entry is taken. The entry holds the address a cycle before
+  // the tag write lands, so a later miss on the victim's address finds it.
   always_comb begin
-    maint_nxt        = maint_r;
+    maint_step       = maint_r;
     maint_retire_nxt = maint_retire_r;
     exec_jobs_left   = exec_jobs_r;
     maint_load       = 1'b0;
 
     if (maint_free) begin
-      maint_nxt        = '0;
+      maint_step       = '0;
       maint_retire_nxt = 1'b0;
     end
 
     if (exec_valid_r && maint_free) begin
       if (exec_jobs_r.tag_read) begin
         maint_load              = 1'b1;
-        maint_nxt[0].valid      = 1'b1;
-        maint_nxt[0].loc        = exec_meta_r.rptr;
+        maint_step[0].valid     = 1'b1;
+        maint_step[0].loc       = exec_meta_r.rptr;
         exec_jobs_left.tag_read = 1'b0;
-      end else if (!exec_jobs_r.alloc) begin
+      end else if (!exec_jobs_r.alloc || wbb_fire) begin
         if (exec_jobs_r.tag_victim) begin
           maint_load                = 1'b1;
-          maint_nxt[0].valid        = 1'b1;
-          maint_nxt[0].write        = 1'b1;
-          maint_nxt[0].loc          = exec_meta_r.rptr;
+          maint_step[0].valid       = 1'b1;
+          maint_step[0].write       = 1'b1;
+          maint_step[0].loc         = exec_meta_r.rptr;
           exec_jobs_left.tag_victim = 1'b0;
           if (exec_jobs_r.tag_new &&
               ({exec_meta_r.rptr.skew, exec_meta_r.rptr.way}
                != {exec_cmd_r.rptr.skew, exec_cmd_r.rptr.way})) begin
-            maint_nxt[1].valid     = 1'b1;
-            maint_nxt[1].write     = 1'b1;
-            maint_nxt[1].loc       = exec_cmd_r.rptr;
-            maint_nxt[1].wdata     = new_tag;
+            maint_step[1].valid    = 1'b1;
+            maint_step[1].write    = 1'b1;
+            maint_step[1].loc      = exec_cmd_r.rptr;
+            maint_step[1].wdata    = new_tag;
             exec_jobs_left.tag_new = 1'b0;
           end
         end else if (exec_jobs_r.tag_new) begin
           maint_load             = 1'b1;
-          maint_nxt[0].valid     = 1'b1;
-          maint_nxt[0].write     = 1'b1;
-          maint_nxt[0].loc       = exec_cmd_r.rptr;
-          maint_nxt[0].wdata     = new_tag;
+          maint_step[0].valid    = 1'b1;
+          maint_step[0].write    = 1'b1;
+          maint_step[0].loc      = exec_cmd_r.rptr;
+          maint_step[0].wdata    = new_tag;
           exec_jobs_left.tag_new = 1'b0;
         end
         maint_retire_nxt = maint_load && exec_retire && !exec_jobs_left.tag_victim
                          && !exec_jobs_left.tag_new;
       end
+    end
+  end
+
+  // A command that needs a tag read issues it as it leaves the read stage,
+  // when the port is free and the command ahead loads nothing this cycle.
+  assign read_early = i_load && load_jobs.tag_read && maint_free && !maint_load;
+
+  always_comb begin
+    maint_nxt = maint_step;
+    if (read_early) begin
+      maint_nxt[0].valid = 1'b1;
+      maint_nxt[0].loc   = i_meta.rptr;
     end
   end
 
@@ -397,6 +418,9 @@ module dbl_repl_exec
   // A paired command enters with its tag writes done and its entry retired
   always_comb begin
     enter_jobs = load_jobs;
+    if (read_early) begin
+      enter_jobs.tag_read = 1'b0;
+    end
     if (pair_now) begin
       enter_jobs.tag_victim = 1'b0;
       enter_jobs.tag_new    = 1'b0;
@@ -405,7 +429,8 @@ module dbl_repl_exec
 
   // Data commands in the order VICTIM, WRITE, MARK, one per cycle
   // The decision reserved the entry, so the buffer always takes the request.
-  assign o_wbb_alloc_valid = exec_valid_r && exec_jobs_r.alloc && exec_addr_ok_r && !dq_full;
+  assign o_wbb_alloc_valid = exec_valid_r && exec_jobs_r.alloc && exec_addr_ok_r && !dq_full
+                           && !mark_pend_r;
   assign o_wbb_alloc_addr  = exec_addr_r;
   assign o_wbb_alloc_owned = (exec_cmd_r.kind == RC_INVALIDATE);
   assign o_wbb_alloc_trk   = exec_cmd_r.ent;
@@ -416,7 +441,13 @@ module dbl_repl_exec
     dcmd_push_data      = '0;
     dcmd_push_data.fptr = exec_cmd_r.fptr;
 
-    if (exec_valid_r && !dq_full) begin
+    if (mark_pend_r) begin
+      if (!dq_full) begin
+        dcmd_push           = 1'b1;
+        dcmd_push_data.kind = DC_MARK;
+        dcmd_push_data.seq  = mark_seq_r;
+      end
+    end else if (exec_valid_r && !dq_full) begin
       if (exec_jobs_r.alloc) begin
         if (wbb_fire) begin
           dcmd_push           = 1'b1;
@@ -467,7 +498,7 @@ module dbl_repl_exec
 
   // Stage state
   always_comb begin
-    exec_jobs_nxt    = exec_jobs_left;
+    exec_jobs_kept   = exec_jobs_left;
     exec_retired_nxt = exec_retired_r || (maint_load && maint_retire_nxt);
     exec_addr_nxt    = exec_addr_r;
     exec_addr_ok_nxt = exec_addr_ok_r || rdata_due_r;
@@ -476,22 +507,57 @@ module dbl_repl_exec
       exec_addr_nxt = victim_tag.addr;
     end
     if (wbb_fire) begin
-      exec_jobs_nxt.alloc = 1'b0;
+      exec_jobs_kept.alloc = 1'b0;
     end
-    if (dcmd_push && (dcmd_push_data.kind == DC_WRITE)) begin
-      exec_jobs_nxt.data_write = 1'b0;
+    if (dcmd_push && !mark_pend_r && (dcmd_push_data.kind == DC_WRITE)) begin
+      exec_jobs_kept.data_write = 1'b0;
     end
-    if (dcmd_push && (dcmd_push_data.kind == DC_MARK)) begin
-      exec_jobs_nxt.mark = 1'b0;
+    if (dcmd_push && !mark_pend_r && (dcmd_push_data.kind == DC_MARK)) begin
+      exec_jobs_kept.mark = 1'b0;
     end
     if (meta_clear_now) begin
-      exec_jobs_nxt.meta_clear = 1'b0;
+      exec_jobs_kept.meta_clear = 1'b0;
     end
     if (meta_move_now) begin
-      exec_jobs_nxt.meta_move = 1'b0;
+      exec_jobs_kept.meta_move = 1'b0;
     end
     if (walk_answer) begin
-      exec_jobs_nxt.walk_rsp = 1'b0;
+      exec_jobs_kept.walk_rsp = 1'b0;
+    end
+  end
+
+  // Trailing mark
+  // A command whose only work left is its mark hands the mark to a register
+  // and leaves, so the next command starts a cycle earlier. The register
+  // pushes ahead of every later data command, which keeps them in order.
+  always_comb begin
+    exec_jobs_rest              = exec_jobs_kept;
+    exec_jobs_rest.mark         = 1'b0;
+    exec_jobs_rest.release_done = 1'b0;
+  end
+
+  assign mark_defer = exec_valid_r && exec_jobs_kept.mark && !mark_pend_r
+                    && (exec_jobs_rest == '0);
+
+  always_comb begin
+    exec_jobs_nxt = exec_jobs_kept;
+    if (mark_defer) begin
+      exec_jobs_nxt.mark = 1'b0;
+    end
+    mark_pend_nxt = (mark_pend_r && !dcmd_push) || mark_defer;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_pend_r <= 1'b0;
+    end else begin
+      mark_pend_r <= mark_pend_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mark_defer) begin
+      mark_seq_r <= exec_cmd_r.seq;
     end
   end
 
@@ -537,7 +603,7 @@ module dbl_repl_exec
 
   assign o_valid         = exec_valid_r;
   assign o_done          = exec_done;
-  assign o_busy          = exec_valid_r || maint_busy;
+  assign o_busy          = exec_valid_r || maint_busy || mark_pend_r;
   assign o_resolve       = exec_resolve;
   assign o_resolve_clean = !exec_jobs_r.alloc;
   assign o_resolved      = exec_resolved_r;
@@ -716,6 +782,11 @@ module dbl_repl_exec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pair_now |-> !load_jobs.tag_read && !load_jobs.alloc && !load_jobs.meta_clear && !load_jobs.meta_move)
   else $error("dbl_repl_exec: paired command that needs more than its tag writes");
+
+  a_mark_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mark_pend_r |-> !o_wbb_alloc_valid && !(dcmd_push && (dcmd_push_data.kind != DC_MARK)))
+  else $error("dbl_repl_exec: data command pushed ahead of a trailing mark");
 
   a_maint_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint[1].valid |-> o_maint[0].valid)
