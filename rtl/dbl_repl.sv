@@ -204,6 +204,9 @@ module dbl_repl
   logic                    cmd_full;
   logic                    cmd_empty;
   logic                    cmd_pop;
+  logic                    cmd_push;
+  logic                    cmd_direct;
+  rcmd_t                   cmd_next;
   logic  [      CMD_W-1:0] cmd_head_bits;
   rcmd_t                   cmd_head;
   logic  [CMD_COUNT_W-1:0] cmd_count;
@@ -247,7 +250,7 @@ module dbl_repl
   ) u_cmd_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_rcmd_valid && o_rcmd_ready),
+      .i_push (cmd_push),
       .i_data (i_rcmd),
       .o_full (cmd_full),
       .i_pop  (cmd_pop),
@@ -257,6 +260,9 @@ module dbl_repl
   );
 
   assign cmd_head     = rcmd_t'(cmd_head_bits);
+
+  // An empty queue passes the arriving command straight to the issue stage
+  assign cmd_next     = cmd_empty ? i_rcmd : cmd_head;
   assign o_rcmd_ready = !cmd_full;
 
   always_comb begin
@@ -279,7 +285,7 @@ module dbl_repl
   // Decision commands, releases and walker lookups take turns. A relocation
   // move waits for the commands ahead of it, and the hold keeps releases and
   // lookups off the tags while the relocation reads them.
-  assign src_req[SRC_CMD]     = !cmd_empty;
+  assign src_req[SRC_CMD]     = !cmd_empty || i_rcmd_valid;
   assign src_req[SRC_RELEASE] = i_rel_valid && !i_hold;
   assign src_req[SRC_WALK]    = i_walk_rd_valid && !i_hold;
 
@@ -303,7 +309,7 @@ module dbl_repl
   assign issue_walk    = !issue_move && (src_pick == SRC_WALK);
 
   always_comb begin
-    issue_cmd   = cmd_head;
+    issue_cmd   = cmd_next;
     issue_extra = '0;
     if (issue_move) begin
       issue_cmd        = move_cmd;
@@ -321,7 +327,9 @@ module dbl_repl
   assign issue_conflict = meta_write && meta_same_word(meta_write_fptr, issue_cmd.fptr);
   assign issue_fire = issue_valid && (!read_valid_r || read_move) && !issue_conflict;
 
-  assign cmd_pop = issue_fire && !issue_move && (src_pick == SRC_CMD);
+  assign cmd_direct = issue_fire && !issue_move && (src_pick == SRC_CMD) && cmd_empty;
+  assign cmd_pop    = issue_fire && !issue_move && (src_pick == SRC_CMD) && !cmd_empty;
+  assign cmd_push   = i_rcmd_valid && o_rcmd_ready && !cmd_direct;
   assign o_rel_ready = issue_fire && issue_release;
   assign o_walk_rd_ready = issue_fire && issue_walk;
   assign o_move_ready = issue_fire && issue_move;
