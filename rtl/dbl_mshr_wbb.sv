@@ -102,6 +102,7 @@ module dbl_mshr_wbb
   logic  [WBB_ENTRIES-1:0] busy_nxt;
   addr_t                   addr_r      [WBB_ENTRIES];
   logic  [WBB_ENTRIES-1:0] owned_r;
+  logic  [WBB_ENTRIES-1:0] victim_r;
   ent_t                    owner_r     [WBB_ENTRIES];
   logic  [LINE_BEATS-1:0]  filled_r    [WBB_ENTRIES];
   logic  [LINE_BEATS-1:0]  filled_nxt  [WBB_ENTRIES];
@@ -181,11 +182,13 @@ module dbl_mshr_wbb
   // An entry waits for every older entry of its address to finish, so one
   // write per address is outstanding and write-backs keep their order. It
   // also waits while a tracker reads its address, because the read was
-  // ordered first and must not see the new data.
+  // ordered first and must not see the new data. A victim entry does not
+  // wait for its beats, which follow the AW as the data store copies them
+  // in. An uncached write waits for its whole line from the pool.
   always_comb begin
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      aw_ready_vec[e] = busy_r[e] && !issued_r[e] && (&filled_r[e]) && (older_r[e] == '0)
-                     && !i_hold[e];
+      aw_ready_vec[e] = busy_r[e] && !issued_r[e] && (victim_r[e] || (&filled_r[e]))
+                     && (older_r[e] == '0) && !i_hold[e];
     end
     aw_pick = first_wbb(aw_ready_vec);
     aw_load = (|aw_ready_vec) && (!aw_valid_r || i_axi_awready);
@@ -217,6 +220,7 @@ module dbl_mshr_wbb
     if (!i_rst_n) begin
       busy_r   <= '0;
       issued_r <= '0;
+      victim_r <= '0;
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         filled_r[e] <= '0;
         older_r[e]  <= '0;
@@ -224,6 +228,9 @@ module dbl_mshr_wbb
     end else begin
       busy_r   <= busy_nxt;
       issued_r <= issued_nxt;
+      if (alloc_fire) begin
+        victim_r[alloc_idx] <= i_alloc_valid;
+      end
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         filled_r[e] <= filled_nxt[e];
         older_r[e]  <= older_nxt[e];
@@ -314,13 +321,13 @@ module dbl_mshr_wbb
       .o_count (order_count)
   );
 
-  // An entry joins the data order when its address is loaded, so the beat
-  // reads start in the cycle of the AW. A beat leaves only once the AW of its
-  // burst has been taken, counted in aw_open_r.
+  // An entry joins the data order when its address is loaded. Each beat is
+  // read once it is filled, and leaves only once the AW of its burst has been
+  // taken, counted in aw_open_r.
 
   // The beat buffer counts reads still in the RAM, so it never overflows.
   always_comb begin
-    ram_rd_en   = !order_empty
+    ram_rd_en   = !order_empty && filled_r[order_head][beat_sel_r]
                && ((WBUF_CNT_W + 1)'(wbuf_count) + (WBUF_CNT_W + 1)'(read_pend_r)
                    < (WBUF_CNT_W + 1)'(WBUF_DEPTH));
     ram_rd_addr = {order_head, beat_sel_r};
@@ -464,7 +471,7 @@ module dbl_mshr_wbb
 
   a_wr_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_valid |-> busy_r[i_wr.wbb] && !issued_r[i_wr.wbb])
+    i_wr_valid |-> busy_r[i_wr.wbb] && !filled_r[i_wr.wbb][i_wr.beat])
   else $error("dbl_mshr_wbb: beat write to an idle entry");
 
   a_order_room :
