@@ -818,10 +818,16 @@ partitions while a tracker is free.
 Read beats are registered at the port together with the miss entry bound to
 their ARID, so the entry lookup and the fill address start from registers.
 
-A WBB entry issues its AW only when its data is complete, no older WBB entry
-holds the same address and no miss entry of that address has a read in
-flight or presented. The last condition covers a write-back that a younger
-install queues while the read waits for its AR handshake or its data.
+A WBB entry issues its AW only when no older WBB entry holds the same
+address and no miss entry of that address has a read in flight or presented.
+The last condition covers a write-back that a younger install queues while
+the read waits for its AR handshake or its data. An uncached write also
+waits until its whole line is in the entry. A victim entry presents its AW
+as soon as it is allocated, and its beats follow on W as the data store
+copies them in. The entry joins the W order when its AW is loaded, each beat
+is read from the buffer once it is filled, and no beat leaves before the AW
+of its burst has been taken, so W follows AW per entry and the W order is
+the AW order.
 
 The marks (``i_mark_seq``) remain in use where the tag writes of an install
 must be visible or its data commands finished:
@@ -960,21 +966,36 @@ read-out. An uncached read, whose victims are all older, loads its address
 in the cycle after its decision.
 
 The all-dirty stream (``dirty_miss_stream``, seed 1, layout build, full-line
-writes with 60 cycles of write latency) carries 0.167 lines per cycle against
+writes with 60 cycles of write latency) carries 0.188 lines per cycle against
 the 0.198 of the interface specification. While the buffer is full, a miss
 waits in its miss entry until a B response frees an entry for it. A
-write-back entry is busy for 72 cycles, 7 from its allocation to the AW
-handshake and 65 from the AW to the B handshake, and 12.0 of the 16 entries
-are busy on average. While misses wait, every entry is reserved, so the other
-4.0 are reserved but not yet allocated, which at this rate is 24 cycles from
-the hand-off to the allocation. In that time the replay passes the replay
-register, admission and the index, tag and decision stages, and the install
-engine then reads the victim's metadata and its tag before it allocates. An
-entry is thus held for about 96 cycles, where the specification allows the
-write round trip plus 16 (81 cycles).
+write-back entry is busy for 69 cycles, 2 from its allocation to the AW
+handshake and 67 from the AW to the B handshake, because the beats are
+copied in after the AW. 13.0 of the 16 entries are busy on average, and the
+other 3.0 are reserved but not yet allocated, which at this rate is about
+16 cycles from the hand-off to the allocation. In that time the replay
+passes the replay register, admission and the index, tag and decision stages,
+and the install engine then reads the victim's metadata and its tag before
+it allocates. An entry is thus held for about 85 cycles, where the
+specification allows the write round trip plus 16 (81 cycles at a round trip
+of 65).
+
+The table below gives the entry's phases in that stream before and after the
+install engine and buffer changes of sections 7.3 and 9.4, in cycles.
+
+=====================================  ======  =====
+Phase                                  Before  After
+=====================================  ======  =====
+Allocation to AW handshake             7       2
+AW handshake to B handshake            65      67
+Allocation to B handshake              72      69
+Entries busy, mean of 16               12.0    13.0
+Stream, lines per cycle                0.167   0.188
+=====================================  ======  =====
+
 In ``t3_wbb_wait_bound`` (seed 1, layout build) the longest wait of a miss
-for a WBB entry from its decision was 698 cycles against a bound of 767, and
-the median wait 577.
+for a WBB entry from its decision was 694 cycles against a bound of 767, and
+the median wait 561.
 
 9. Unit Details
 ===============
@@ -1127,13 +1148,24 @@ Module              Contents
 ``dbl_repl_count``  Global and per-domain conflict counters
 ==================  =========================================================
 
-The next command's metadata read overlaps the current command's tag writes. A
-metadata write is forwarded into a command already read from the same word.
+A command that arrives while the command queue is empty is issued to the
+metadata read in the same cycle. The next command's metadata read overlaps
+the current command's tag writes. A metadata write is forwarded into a
+command already read from the same word.
 A release holds the execute stage until its metadata is cleared, one cycle
-after its tag write is loaded when the port is ready. For a
-dirty victim the tag is read, the WBB entry taken and ``DC_VICTIM`` sent before
-the tag writes, so the victim's address is in the WBB before its tag becomes
-invalid. ``DC_MARK`` leaves in or after the cycle of the last tag write. The
+after its tag write is loaded when the port is ready. A dirty victim's tag
+read is loaded in the cycle the command enters the execute stage, when the
+maintenance port is free and the command ahead loads no operation in that
+cycle. The WBB entry is taken two cycles later, ``DC_VICTIM`` is sent in
+that cycle and the tag writes are loaded with it. The buffer holds the
+victim's address from the next cycle, one cycle before the tag write takes
+effect, so the victim's address is in the WBB before its tag becomes
+invalid. ``DC_MARK`` leaves in or after the cycle of the last tag write.
+When the mark is the only work left, it is moved to a one-entry register
+and the command leaves the stage. The register pushes its mark ahead of
+every later data command and holds off the next allocation until it has
+done so, so the data commands stay in order. An install with a dirty victim
+and a write thus holds the execute stage for four cycles. The
 pairing test of section 5.3 compares the read stage's metadata, after
 forwarding, with the first command's operations of the same cycle, and it
 needs no change of the command order, the resolution reports or the marks.
