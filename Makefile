@@ -276,14 +276,19 @@ pnr-report:
 
 pnr-%: FORCE
 	@test -n "$(filter $*,$(PNR_UNITS))" || { echo "pnr $*: FAIL, not a unit"; exit 1; }
+	@rm -rf $(addprefix $(PNR_BUILD)/$*/,$(FLOW_DIRS) flow.log rtl_commit)
+	@mkdir -p $(PNR_BUILD)/$*
+	@commit=$$(git log -1 --format=%h --abbrev=7 -- rtl) && \
+	  if [ -n "$$(git status --porcelain -- rtl)" ]; then commit=$$commit-dirty; fi && \
+	  echo $$commit > $(PNR_BUILD)/$*/rtl_commit
 	$(call synthesize,$(LAYOUT_LIST),$(PNR_BUILD)/$*/syn,$*,,0)
-	@rm -rf $(addprefix $(PNR_BUILD)/$*/,$(FLOW_DIRS) flow.log)
 	@echo "pnr $*: layout, see $(PNR_BUILD)/$*/flow.log"
 	@$(PNR_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
 	  WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$* PRE_PLACEMENT=1 \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_BUILD)/$*/syn/$*.v \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || \
-	  { tail -20 $(PNR_BUILD)/$*/flow.log; echo "pnr $*: FAIL, the flow stopped"; exit 1; }
+	  { tail -20 $(PNR_BUILD)/$*/flow.log; echo "pnr $*: FAIL, the flow stopped"; \
+	    python3 syn/report.py check $(PNR_BUILD)/$*; exit 1; }
 	@python3 syn/report.py check $(PNR_BUILD)/$*
 	@$(call keep_layout,$*)
 
@@ -294,6 +299,7 @@ results=$(PNR_BUILD)/$(1)/results/$(PLATFORM)/$(1)/base; keep=$(PNR_BUILD)/$(1)/
 rm -rf $$keep && mkdir -p $$keep && \
 cp $(PNR_BUILD)/$(1)/syn/$(1).v $$keep/$(1).synth.v && \
 cp $(PNR_BUILD)/$(1)/syn/summary.rpt $$keep/synth_summary.rpt && \
+cp $(PNR_BUILD)/$(1)/rtl_commit $$keep/ && \
 for kind in v def sdc spef; do cp $$results/6_final.$$kind $$keep/$(1).routed.$$kind || exit 1; done && \
 cp $(PNR_BUILD)/$(1)/reports/$(PLATFORM)/$(1)/base/6_signoff.rpt $$keep/
 endef
@@ -360,6 +366,8 @@ eqcheck-unit-%: FORCE
 	  test -s $$file || { echo "eqcheck $*: FAIL, no $$file"; exit 1; }; \
 	done; \
 	rm -rf $$dir && mkdir -p $$dir; \
+	echo "eqcheck $*: layout of RTL $$(cat $$layout/rtl_commit 2>/dev/null || echo unknown)," \
+	  "this tree's RTL $$(git log -1 --format=%h --abbrev=7 -- rtl)"; \
 	echo "eqcheck $*: synthesis, see $$dir/synth.log"; \
 	SYN_TOP=$* SYN_FLIST=$(LAYOUT_LIST) SYN_SDC=syn/dbl_top.sdc SYN_OUT=$$dir \
 	  SYN_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(SYNTH_DONT_USE)" \

@@ -14,9 +14,10 @@ trees for every net with more than twelve loads, so each slack of sections 2
 to 6 is the static timing of the synthesized netlist with estimated wires and
 an ideal clock. The reset input is not timed before placement.
 
-Two builds were synthesized, and the figures of sections 2 to 4 and 6 come
-from one run of each on the RTL with the AR-issue pick of ``dbl_mshr_read``
-described in section 5:
+Two builds were synthesized, and the figures of sections 2 to 4, 5.2 and 6
+come from one run of each on the RTL with the forwarded tag compare of
+``dbl_tag_cmp`` described in section 5.2 and the write-back reservation of
+``dbl_mshr``:
 
 - the full-size slice, by ``make synth`` from ``rtl/dbl_full.f``
 - the 128 KB slice, by ``make synth-layout`` from ``rtl/dbl_layout.f``
@@ -29,9 +30,9 @@ is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 388,807 cells and 466 macros. Its worst slack is
--64.3 ps, in ``u_tag`` (section 6). The table below gives the figures of
-each unit from ``make synth``.
+The full-size build has 373,676 cells and 466 macros. Its worst slack is
+-17.2 ps, in ``u_mshr`` (section 6).
+The table below gives the figures of each unit from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -44,49 +45,49 @@ each unit from ``make synth``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 63,287
-     - 8,639
+     - 60,506
+     - 8,658
      - 10 fakeregfile_64x64
-     - 59
-     - ``u_ingress.u_out.out_req_r[38]``
+     - 56
+     - ``u_ingress.u_out.out_req_r[33]``
    * - ``u_idx``
-     - 5,123
-     - 1,003
+     - 5,145
+     - 1,008
      - none
-     - 131
-     - ``u_idx.g_skew[1].u_perm.stage1_r[2]``
+     - 134
+     - ``u_idx.g_skew[1].u_perm.stage1_r[35]``
    * - ``u_tag``
-     - 59,589
-     - 3,240
+     - 59,543
+     - 3,244
      - 48 fakeram7_2048x39
-     - -64
-     - ``u_tag.d_hit_r``
+     - 128
+     - ``u_tag.u_ram.g_skew[1].g_way[7].u_ram.g_macro.u_hold.row_r``
    * - ``u_repl``
-     - 20,165
-     - 3,725
+     - 19,318
+     - 3,726
      - 130 fakeregfile_128x64
-     - 210
-     - ``u_repl.u_draw.gen_count_r[41]``
+     - 29
+     - ``u_repl.u_cmd_fifo.count_r[2]``
    * - ``u_mshr``
-     - 111,191
-     - 12,096
+     - 108,082
+     - 12,717
      - 7 fakeregfile_32x46
-     - 43
-     - ``u_mshr.u_ent.u_step.phase_r[38][1]``
+     - -17
+     - ``u_mshr.u_ent.u_chain.cursor_r[31][0]``
    * - ``u_data``
-     - 103,452
+     - 94,381
      - 11,016
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 304
-     - ``u_data.g_bank[3].g_half[1].u_ram.g_macro.g_row[9].g_col[0].g_256x256.u_macro.ce_in``
+     - 157
+     - ``u_data.g_bank[0].g_half[1].u_ram.g_macro.g_row[2].g_col[0].g_256x256.u_macro.addr_in[3]``
    * - ``u_csr``
-     - 11,359
+     - 11,043
      - 2,413
      - none
-     - 539
-     - ``u_csr.u_walk.scan_r[11]``
+     - 372
+     - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 14,641
+     - 15,658
      - 
      - 
      - 
@@ -95,8 +96,8 @@ each unit from ``make synth``.
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 298,521 cells and 78 macros. Its worst slack is
-+51.1 ps, in ``u_ingress``, and no path misses the clock. The table below
+The 128 KB build has 305,992 cells and 78 macros. Its worst slack is
++9.3 ps, in ``u_mshr``, and no path misses the clock. The table below
 gives the figures of each unit from ``make synth-layout``.
 
 .. list-table::
@@ -110,49 +111,49 @@ gives the figures of each unit from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 60,827
-     - 8,639
+     - 61,091
+     - 8,658
      - 10 fakeregfile_64x64
-     - 51
-     - ``u_ingress.u_out.out_req_r[11]``
+     - 98
+     - ``u_ingress.u_queue.slot_succ_r[6][5]``
    * - ``u_idx``
-     - 4,835
-     - 971
+     - 4,941
+     - 976
      - none
-     - 267
-     - ``u_idx.g_skew[1].u_perm.stage1_r[22]``
+     - 262
+     - ``u_idx.g_skew[0].u_perm.stage1_r[4]``
    * - ``u_tag``
-     - 45,977
-     - 2,904
+     - 47,961
+     - 2,908
      - 24 fakeram7_128x64
-     - 284
-     - ``u_tag.d_hit_r``
+     - 199
+     - ``u_tag.d_count_tie_r``
    * - ``u_repl``
-     - 14,086
-     - 3,501
+     - 14,326
+     - 3,502
      - 6 fakeregfile_128x64
-     - 322
-     - ``u_repl.u_draw.gen_count_r[41]``
+     - 129
+     - ``u_repl.u_exec.pair_r[66]``
    * - ``u_mshr``
-     - 103,979
-     - 11,927
+     - 107,554
+     - 12,543
      - 7 fakeregfile_32x46
-     - 121
-     - ``u_mshr.u_ent.u_read.quota_self_r[8]``
+     - 9
+     - ``u_mshr.u_ent.u_chain.cursor_r[4][3]``
    * - ``u_data``
-     - 43,519
+     - 44,781
      - 10,960
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 557
-     - ``u_data.g_bank[3].g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.ce_in``
+     - 609
+     - ``u_data.g_bank[2].g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.addr_in[2]``
    * - ``u_csr``
-     - 10,757
+     - 10,827
      - 2,409
      - none
-     - 660
-     - ``u_csr.u_walk.rd_out_r[2]``
+     - 515
+     - ``u_csr.u_walk.lock_clear_r``
    * - ``top``
-     - 14,541
+     - 14,511
      - 
      - 
      - 
@@ -168,14 +169,14 @@ below gives the worst slack of the paths that end in the stage registers of
 =====================================  ==============  =====================
 Stage                                  ``make synth``  ``make synth-layout``
 =====================================  ==============  =====================
-Stage 1, rounds 0 to 2 (``stage1_r``)  131             267
-Stage 2, rounds 3 to 5 (``stage2_r``)  838             874
+Stage 1, rounds 0 to 2 (``stage1_r``)  134             262
+Stage 2, rounds 3 to 5 (``stage2_r``)  820             876
 =====================================  ==============  =====================
 
 Stage 1 starts at the conflict engine state of ``dbl_tag``
 (``u_tag.u_conf.state_r``) and stage 2 at the tweak register of stage 1
 (``tweak1_r``). Both stages meet the clock, stage 1 of the full-size build
-with the least margin (131 ps).
+with the least margin (134 ps).
 
 5. Timing Changes
 =================
@@ -244,6 +245,12 @@ with the same script, constraints and settings.
        cycle, so the grant no longer reaches the link enables.
      - 45.5, -6.1
      - 1,136.6, 1,076.3
+   * - ``u_tag.cmp_set_r`` to ``u_tag.d_hit_r``
+     - Each maintenance write word is compared once, and a way written in
+       the cycle selects the results of that compare. Each way compares its
+       own entry with the entries made busy by the decision (section 5.2).
+     - -64.3, 283.8
+     - 344.2, 617.3
 
 After the read register, the worst path from any input port into
 ``u_mshr`` starts at ``i_axi_bid``, and that is the figure given for it.
@@ -278,10 +285,10 @@ worst endpoints of ``u_ingress``.
 The read issue of ``dbl_mshr_read`` picks the oldest eligible read and binds
 its tracker in one cycle, as before, and it picks the same entry in every
 cycle (``a_pick_reference`` compares each load with a pick over all requests
-at once). The slack after the change comes from the same runs as sections 2
-and 3, reported to the ``held_r`` endpoints. The worst path into ``held_r``
-now starts at the entries' partition registers (full) and at the registered
-quota (128 KB).
+at once). The slack after the change comes from the runs before the tag
+compare change of section 5.2, reported to the ``held_r`` endpoints. The
+worst path into ``held_r`` now starts at the entries' partition registers
+(full) and at the registered quota (128 KB).
 
 The pick was changed in two steps. Moving the waiting entries' pick onto
 registers and keeping the pick one-hot into the counts took the worst path
@@ -297,6 +304,48 @@ Two paths of ``dbl_mshr`` outside the read issue missed the clock in the runs
 between these steps, because synthesis had built them as ripple chains over
 the 40 entries. Both are now written as one-hot selects (section 6).
 
+5.2 Tag Compare
+---------------
+
+The compare stage forwards the maintenance writes of the cycle into the RAM
+words of its two sets. It used to select the written word into each way and
+compare that word, so the set compare of the forwarding, the select of the
+66-bit word, the address compare, the hit entry select and a compare of that
+entry with the entries made busy by the decision lay in series before
+``d_hit_r``. Each write word is now compared once with the request and the
+pending list, each way compares its own RAM word, and a way written in the
+cycle takes the 1-bit results of its last write. Each way also compares its
+own entry with the two busy entries, so the hit is removed without the hit
+entry select. ``a_match_select`` and ``a_hit_taken`` check the results
+against a compare of the selected word. The read hit still takes 10 cycles
+(``lat_hit``).
+
+A first version formed the priority of the four writes as a chain. It took
+``d_hit_r`` to +370.5 ps at full size, but the forward select then reached the
+invalid counts late, and ``d_count_tie_r`` had +33.7 ps. The priority of each
+write is now formed from the later writes in parallel. Before the merge of
+the write-back reservation, the same compare gave +451.9 ps (full) and
++497.1 ps (128 KB) into ``d_hit_r``, and +282.8 ps and +169.3 ps into
+``d_count_tie_r``.
+
+The table below gives the worst slack into the decision registers loaded from
+the compare (``tag_compare.rpt`` of each run). At full size the worst path
+into ``d_hit_r`` now starts at ``d_first_r``. The closest paths through the
+forwarding now end in the invalid counts, from ``cmp_set_r`` (full) and from
+the maintenance write register of ``dbl_repl_exec`` (128 KB).
+
+======================  ==============  =====================
+Register                ``make synth``  ``make synth-layout``
+======================  ==============  =====================
+``d_hit_r``             344.2           617.3
+``d_hit_fptr_r``        279.1           608.9
+``d_hit_loc_r``         228.8           656.1
+``d_first_loc_r``       269.2           651.6
+``d_skew1_more_r``      211.5           244.9
+``d_count_tie_r``       201.1           199.2
+``d_conflict_r``        284.2           261.7
+======================  ==============  =====================
+
 6. Failing Paths
 ================
 
@@ -310,12 +359,25 @@ and 3, and the paths that missed it in earlier runs.
    * - Path
      - Slack (full, 128 KB)
      - Cause and state
+   * - ``u_mshr.r_ent_r`` to ``u_mshr.u_ent.u_chain.cursor_r``
+     - -17.2, 9.3
+     - The read entry of ``dbl_mshr`` into the chain cursors of the miss
+       entries. ``dbl_mshr_chain`` changed with the write-back reservation,
+       which was merged before this run. It is not fixed.
+   * - ``u_ingress.u_queue.blocked_r`` to ``u_ingress.u_out.out_req_r``
+     - -160.0, met
+     - Missed in the run of the tag compare change before the merge, whose
+       ``dbl_ingress`` RTL was that of the run before it (+59.4 ps). It has
+       +55.9 ps at full size in the run of section 2.
+   * - ``u_mshr.r_ent_r`` to the chip enables of the ``u_data`` macros
+     - -81.6, met
+     - Missed in the same run, with ``dbl_mshr`` and ``dbl_data`` unchanged
+       (+303.7 ps before). The worst endpoint of ``u_data`` has +156.6 ps at
+       full size in the run of section 2.
    * - ``u_tag.cmp_set_r`` to ``u_tag.d_hit_r``
-     - -64.3, 283.8
-     - The tag compare into the hit flag of the decision stage. The RTL of
-       ``dbl_tag`` was not changed. No endpoint of ``u_tag`` was below +81 ps
-       (full) before the read-issue change, and this one had +40.6 ps in a
-       run without the write-back pick change of section 6. It is not fixed.
+     - 344.2, 617.3
+     - Missed by 64.3 ps at full size before the forwarded words were
+       compared once (section 5.2).
    * - ``u_repl.resolved_valid_r`` to ``u_mshr.u_ent.u_read.held_r``
      - 370.4, 214.2
      - Missed by 300.6 ps and 141.6 ps before the read-issue change (section
@@ -335,20 +397,26 @@ and 3, and the paths that missed it in earlier runs.
        synthesis had built for the pick of the entries' own write-back
        requests and its address select. The pick is now one-hot, from a
        prefix search of log depth. The worst endpoints
-       of ``u_mshr`` are +42.9 ps and +121.4 ps (sections 2 and 3).
+       of ``u_mshr`` are -17.2 ps and +9.3 ps (sections 2 and 3).
    * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
      - met, met
      - Missed by 0.8 ps and 36 ps in earlier runs. The reserve sum is now
        registered (section 5).
 
+The slack of the rows below the first four comes from the runs of section
+5.1, because the reports give only the ten worst endpoints of each unit. The
+second and third rows come from the runs of the tag compare change before
+the merge.
+
 Synthesis trades spare time for area, so a path that is not changed can move
-by some 100 ps between runs of slightly different RTL. The tag compare above
-is such a path.
+by 200 ps or more between runs of slightly different RTL, as the second and
+third rows show. A second run of ``make synth`` on the same RTL gave the same
+figures, so the moves come from the RTL and not from the run.
 
 7. Layout
 =========
 
-The 128 KB build has about 244,000 cells, far past the 40,000 cells that the
+The 128 KB build has about 300,000 cells, far past the 40,000 cells that the
 layout flow takes as one block, so it is laid out unit by unit. Each of the
 seven units is synthesized from ``rtl/dbl_layout.f`` with itself as the top,
 with the script, libraries and constraints of ``make synth-layout``. The stock
@@ -398,41 +466,94 @@ so clock tree synthesis, routing and sign-off time the reset as data.
 The layout settings of ``syn/config.mk`` are given below, all as variables
 of the stock flow.
 
-=========================  ====================  ==============================
-Variable                   Value                 Use
-=========================  ====================  ==============================
-``CORNERS``                WC BC                 Slow (SS, 0.63 V, 100 C) and
-                                                 fast (FF, 0.77 V, 25 C)
-                                                 corners, both repaired and
-                                                 signed off
-``CORNER``                 WC                    Corner of the single-corner
-                                                 steps
-``ADDITIONAL_LEFS``,       fakeram7 and          Macro views of the platform
+=========================  ======================  ==============================
+Variable                   Value                   Use
+=========================  ======================  ==============================
+``CORNERS``                WC BC                   Slow (SS, 0.63 V, 100 C) and
+                                                   fast (FF, 0.77 V, 25 C)
+                                                   corners, both repaired and
+                                                   signed off
+``CORNER``                 WC                      Corner of the single-corner
+                                                   steps
+``ADDITIONAL_LEFS``,       fakeram7 and            Macro views of the platform
 ``ADDITIONAL_LIBS``        fakeregfile views
-``GDS_ALLOW_EMPTY``        ``fake.*``            The macros have no GDS
-``MACRO_PLACE_HALO``       2 um, 2 um            Keep-out around each macro,
-                                                 6 um beside the macros of
-                                                 ``dbl_repl``
-``CORE_UTILIZATION``       40 %                  Core size from cell area
-``PLACE_DENSITY``          0.50                  Target density of placement
-``HOLD_SLACK_MARGIN``      20 ps                 Hold repaired beyond the
-                                                 requirement, to cover the
-                                                 gap between estimated and
-                                                 extracted wires
+``GDS_ALLOW_EMPTY``        ``fake.*``              The macros have no GDS
+``MACRO_PLACE_HALO``       2 um, 2 um              Keep-out around each macro,
+                                                   6 um beside the macros of
+                                                   ``dbl_repl``
+``CORE_UTILIZATION``       40 %                    Core size from cell area
+``PLACE_DENSITY``          0.50                    Target density of placement
+``HOLD_SLACK_MARGIN``      20 ps                   Hold repaired beyond the
+                                                   requirement, to cover the
+                                                   gap between estimated and
+                                                   extracted wires
 ``SETUP_SLACK_MARGIN``     0 ps
-``PRE_CTS_TCL``            ``reset_timing.tcl``  Reset timed from the clock
-                                                 tree on (section 7.1)
-``POST_FINAL_REPORT_TCL``  ``signoff.tcl``       Slack per corner and unrouted
-                                                 nets into ``6_signoff.rpt``
-=========================  ====================  ==============================
+``PRE_CTS_TCL``            ``reset_timing.tcl``    Reset timed from the clock
+                                                   tree on (section 7.1)
+``POST_CTS_TCL``           ``hold_repair.tcl``     Second hold repair of
+                                                   ``dbl_data``, with up to 40 %
+                                                   more cells as buffers
+``POST_MACRO_PLACE_TCL``   ``macro_pin_grid.tcl``  Pin columns of the macros of
+                                                   ``dbl_repl`` and ``dbl_data``
+                                                   set midway between two M5
+                                                   tracks
+``POST_FINAL_REPORT_TCL``  ``signoff.tcl``         Slack per corner and unrouted
+                                                   nets into ``6_signoff.rpt``
+=========================  ======================  ==============================
 
-Every macro of the platform has all its pins on M4 along one side edge. With
-a halo of 2 um on all sides, the macro placer set the pin edges of two
-``fakeregfile_128x64`` macros 4 to 5 um apart in ``dbl_repl`` and
-``dbl_data``, and the router left 636 and 638 violations, nearly all on M4 in
-those channels. A 6 um side halo brought ``dbl_repl`` to 307 violations, and
-it is kept for that unit. In ``dbl_data`` it left 3,032 violations after
-three rounds of the router, and that run was stopped.
+Every macro of the platform has all its pins on M4 along one side edge. The
+supply rails of ``fakeregfile_128x64`` end 0.024 um from its pin column
+(``fakeregfile_64x64`` leaves 0.072 um). Where an M5 track (x offset
+0.012 um, pitch 0.048 um) crosses the pin column, the router drops a via into
+each pin, and the M4 enclosure of the via breaks the end-of-line spacing to
+the rail ends. The macro placer sets the column at any offset from the
+tracks. ``syn/macro_pin_grid.tcl`` therefore moves each macro of
+``dbl_repl`` and ``dbl_data`` along x by at most 0.024 um after macro
+placement, so that its pin column lies midway between two M5 tracks. The
+other units route clean without it and do not use it.
+
+The table below gives the layout runs of the two units with these macros.
+
+============  ===========  ==============  =================  ==========
+Unit          RTL          Halo (x, y)     Pin columns        Violations
+============  ===========  ==============  =================  ==========
+``dbl_repl``  earlier      2 um, 2 um      as placed          636
+``dbl_repl``  earlier      6 um, 2 um      as placed          307
+``dbl_repl``  ``92edb31``  6 um, 2 um      as placed          880
+``dbl_repl``  ``92edb31``  6 um, 2 um      between M5 tracks  0
+``dbl_data``  earlier      2 um, 2 um      as placed          638
+``dbl_data``  earlier      6 um, 2 um      as placed          3,032
+``dbl_data``  ``92edb31``  2 um, 2 um      as placed          638
+``dbl_data``  ``92edb31``  2 um, 2 um      between M5 tracks  0
+============  ===========  ==============  =================  ==========
+
+The run of ``dbl_data`` with the 6 um halo was stopped after three rounds of
+the router. In the runs of ``92edb31`` without the move, both units
+stopped at extraction on the shorts that the router left. In ``dbl_repl``,
+870 of the 880 violations were on M4 at the pin columns of the three macros
+whose column an M5 track crossed (``u_count.u_dom_count`` row 0 and
+``u_meta`` banks 0 and 2, with 266, 303 and 302), and 9 at a fourth
+(``u_meta`` bank 3). The two macros whose columns lay between tracks had
+none. In ``dbl_data``, 615 of the 638 violations sat at the pin column that
+columns 3 and 7 of the response buffer (``u_rsp.u_buf``) share at
+x = 349.3 um, 2.3 um from the back of its column 0, and 16 in one spot
+between macro corners near (291, 190) um. Every later run of the two units
+with the move left no violation.
+
+Most of the hold repair falls on paths from the input ports, because their
+minimum input delay is 50 ps while the clock reaches the registers of a
+large unit several hundred ps after the port (570 ps at ``u_cmdq.mem_r`` in
+``dbl_data``). The hold repair of the flow stops at its default buffer
+count. On RTL ``5a1fac3``, ``dbl_data`` reached that count in both of
+its repair passes and was left with a hold slack of -312.4 ps at WC and
+-175.3 ps at BC (TNS -51,301 ps and -17,780 ps), on paths such as
+``i_trk_cmd`` to ``u_cmdq.mem_r``. ``syn/hold_repair.tcl`` therefore repairs
+the hold of ``dbl_data`` once more after the clock tree, with a budget of
+40 % of the cells, and ``dbl_data`` then met hold. The hold buffers also sit
+on the setup paths from the same ports. On the same RTL, ``dbl_repl``
+missed setup by 10.9 ps at WC from ``i_part_bitmap`` to the draw counts
+(``u_draw.count_r``), through hold buffers of that input. It met setup with
+192.8 ps to spare on the RTL of this release, with no change of settings.
 
 7.3 Results
 -----------
@@ -446,44 +567,29 @@ negative setup slack of each corner, and Hold is the worst hold slack of
 both corners. DRC counts the violations that the router left, and Unrouted
 the signal nets that have no wire.
 
-These layouts were run on the RTL before the miss entries, the admission
-and turn changes, the key schedule and the split of ``dbl_tag`` and
-``dbl_repl``. Every unit has changed since, and none has been laid out again
-on this release's RTL.
-
-``dbl_data`` has no row, because its run with a 2 um halo stopped at
-extraction on the shorts that the router left, so it wrote no sign-off
-report. The table was written by the script for the other six units, and
-``make pnr-report`` fails until ``dbl_data`` has a report.
+RTL gives the last commit that changed ``rtl/`` when the unit was
+synthesized for its run, which ``make pnr`` records in
+``build/pnr/NAME/rtl_commit``. A run from RTL with local changes is marked
+``-dirty`` there. Every unit of the table meets sign-off. Six units were
+laid out from the RTL of this release (``1be8ff8``). ``dbl_csr`` was laid
+out from ``92edb31``. Synthesized again from ``1be8ff8`` as its layout run
+was, it gave byte for byte the netlist that was laid out.
 
 .. pnr-table-start
 
-===============  ======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
-Unit             Cells   Area (um2)  Util. (%)  Setup WC  TNS WC  Setup BC  TNS BC  Hold  DRC  Unrouted  Result
-===============  ======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
-``dbl_ingress``  49,526  10,008      45.3       25.6      0.0     1077.0    0.0     37.3  0    0         met
-``dbl_idx``      5,592   849         43.6       755.7     0.0     1400.8    0.0     28.8  0    0         met
-``dbl_tag``      37,832  14,160      42.7       77.1      0.0     834.9     0.0     29.4  0    0         met
-``dbl_repl``     17,174  4,965       49.5       192.7     0.0     882.3     0.0     26.0  307  0         missed
-``dbl_mshr``     75,655  11,411      45.3       253.4     0.0     923.8     0.0     34.7  0    0         met
-``dbl_csr``      12,011  1,786       46.6       855.4     0.0     1365.3    0.0     37.7  0    0         met
-===============  ======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
+===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
+Unit             RTL          Cells    Area (um2)  Util. (%)  Setup WC  TNS WC  Setup BC  TNS BC  Hold  DRC  Unrouted  Result
+===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
+``dbl_ingress``  ``1be8ff8``  62,369   11,976      46.3       219.9     0.0     894.6     0.0     34.2  0    0         met
+``dbl_idx``      ``1be8ff8``  5,635    857         43.6       831.8     0.0     1430.7    0.0     30.4  0    0         met
+``dbl_tag``      ``1be8ff8``  47,626   15,100      42.3       226.9     0.0     893.8     0.0     36.3  0    0         met
+``dbl_repl``     ``1be8ff8``  18,211   5,101       49.4       192.8     0.0     882.8     0.0     27.2  0    0         met
+``dbl_mshr``     ``1be8ff8``  110,019  15,793      44.3       137.2     0.0     889.5     0.0     32.4  0    0         met
+``dbl_data``     ``1be8ff8``  43,974   58,131      43.0       106.8     0.0     835.2     0.0     22.3  0    0         met
+``dbl_csr``      ``92edb31``  12,037   1,792       46.4       807.7     0.0     1341.9    0.0     40.2  0    0         met
+===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
 
 .. pnr-table-end
-
-The runs of this table were made on the RTL before the registered tracker
-reserve of section 5.
-
-``dbl_repl`` and ``dbl_data`` miss sign-off on router DRC alone. Every
-violation lies at the pin edge of a ``fakeregfile_128x64`` macro, between
-the wire into a pin and the end of a supply rail of the macro, which stops
-0.024 um from the pin column (``fakeregfile_64x64`` leaves 0.072 um and
-routes clean). In both runs of ``dbl_repl`` the macros with violations were
-exactly those whose pin column is crossed by an M5 track (x offset 0.012 um,
-pitch 0.048 um), where the router drops a via into the pin. A macro placed
-with its pins between two M5 tracks routed clean. The fix is to place these
-macros on that grid, or to take an abstract with the rails pulled back from
-the pins, and it is not yet made.
 
 7.4 Outputs
 -----------
@@ -504,23 +610,20 @@ File                                     Contents
 ``signoff/NAME.synth.v``                 Synthesized netlist of the last pass
 ``signoff/NAME.routed.v``                Routed netlist of the last pass (also
                                          ``.def``, ``.sdc``, ``.spef``)
+``rtl_commit``, ``signoff/rtl_commit``   RTL commit of the last run and of the
+                                         last pass
 =======================================  ======================================
 
 8. Equivalence and Gate-Level Simulation
 ========================================
 
-The 128 KB build was proved equal to its RTL after synthesis, and five
-routed units (``dbl_idx``, ``dbl_tag``, ``dbl_ingress``, ``dbl_mshr`` and
-``dbl_csr``) were proved equal to the RTL of each unit. The synthesized
-netlist also ran one top-level test from unknown register values with the
-ASAP7 cell models. These runs are outside CI, and ``tools/README.rst`` gives
-the tool behind each step. Like the layouts of section 7, they were run on
-the RTL before the miss entries, the admission and turn changes, the key
-schedule and the split of ``dbl_tag`` and ``dbl_repl``. On this release's
-RTL, ``make gls`` was repeated and passes (section 8.4), and
-``make eqcheck-slice`` ended without an answer after 949 s (exit 2): the
-checker found no partner in the netlist for 659 registers of the RTL and
-compared 16 points only in part. Its cause was not found.
+The synthesized 128 KB build and the seven routed units were proved equal to
+their RTL, and the synthesized netlist ran one top-level test from unknown
+register values with the ASAP7 cell models. The last runs were made on RTL
+1be8ff8, which ``main`` carried as 6157bb0. The RTL is named here by the last
+commit that changed ``rtl/``. These runs are outside CI, and
+``tools/README.rst`` gives the tool behind each step. Sections 8.3 and 8.4
+give the results.
 
 8.1 Macro Models
 ----------------
@@ -621,62 +724,73 @@ A proof passes only when the equivalence checker exits with 0. Registers are
 compared free (not one to one), from any power-up state of the netlist that
 the RTL can also take, and every macro is a black box compared at its pins.
 
+Where the RTL reads an unknown value, the netlist may give any value in its
+place (an x of the RTL is a don't care). The RTL of the 128 KB build reads x
+in two kinds of place: the default of case selections that have none, and the
+reads indexed by a miss-entry number in ``dbl_mshr``. With 40 miss entries a
+6-bit index can pass the end of an entry array, and the RTL reads x there.
+There are 18 such reads, in ``dbl_mshr_ent``, ``dbl_mshr_step``,
+``dbl_mshr_chain`` and ``dbl_mshr_retire``. Every index that reaches them
+stays below 40 by construction or by the assertion ``a_ent_range`` of
+``dbl_mshr``, so the value read past the end is never used. Note that the
+proof would not find a fault that let such an index pass 39. That is left to
+the assertion.
+
 The slice proof takes the netlist of a second synthesis run of the 128 KB
 build with the same script and settings, which also writes the inner stages
-of synthesis as hints for the proof. That netlist was byte for byte the one
-of ``make synth-layout``. Each routed unit is proved in two steps. The unit
-is synthesized again as the top, as its layout run did, with the stages, and
-the netlist must be byte for byte the one that layout started from. The RTL
-is proved against that netlist with the stages as hints, and that netlist
-against the routed one. A direct proof of the routed ``dbl_ingress`` against
-its RTL without hints was still open after 30 minutes and was stopped.
+of synthesis as hints for the proof. The netlist does not change with the
+stages. Each routed unit is proved in two steps. The unit is synthesized
+again as the top, as its layout run did, with the stages, and the netlist
+must be byte for byte the one that layout started from. The RTL is proved
+against that netlist with the stages as hints, and that netlist against the
+routed one.
 
-The table below gives the proofs that were run by ``make eqcheck-slice`` and
-``make eqcheck-units``, at two threads on a heavily shared machine, with
-their wall time. ``dbl_repl`` and ``dbl_data`` had no routed netlist, because their
-layouts had not passed, so their proofs failed for want of input.
+The table below gives the proofs run by ``make eqcheck-slice`` and
+``make eqcheck-unit-NAME``, at two threads on a shared machine, with their
+wall time. Each unit row gives the RTL against the unit synthesis first and
+the unit synthesis against the routed netlist second. The cell counts of the
+units are those of the unit synthesis.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 44 12 24
+===============  =======  ========================  ====  ===========
+Proof            RTL      Netlist                   Exit  Wall time
+===============  =======  ========================  ====  ===========
+128 KB slice     92edb31  295,531 cells, 78 macros  0     227 s
+128 KB slice     7a02ce7  298,521 cells, 78 macros  0     261 s
+128 KB slice     1be8ff8  303,115 cells, 78 macros  0     326 s
+``dbl_idx``      1be8ff8  5,635 cells               0, 0  5 s, 2 s
+``dbl_csr``      1be8ff8  12,037 cells              0, 0  36 s, 6 s
+``dbl_tag``      1be8ff8  47,626 cells, 24 macros   0, 0  30 s, 6 s
+``dbl_ingress``  1be8ff8  62,369 cells, 10 macros   0, 0  27 s, 6 s
+``dbl_repl``     1be8ff8  18,211 cells, 6 macros    0, 0  8 s, 3 s
+``dbl_data``     1be8ff8  43,974 cells, 31 macros   0, 0  34 s, 11 s
+``dbl_mshr``     1be8ff8  110,019 cells, 7 macros   0, 0  128 s, 19 s
+===============  =======  ========================  ====  ===========
 
-   * - Proof
-     - Netlist
-     - Exit
-     - Wall time
-   * - 128 KB slice
-     - Synthesized, 241,236 cells, 78 macros
-     - 0
-     - 122 s (4 min with the synthesis)
-   * - ``dbl_idx``
-     - Unit synthesis, then routed
-     - 0, 0
-     - 8 s, 3 s
-   * - ``dbl_tag``
-     - Unit synthesis, then routed
-     - 0, 0
-     - 28 s, 5 s
-   * - ``dbl_ingress``
-     - Unit synthesis, then routed
-     - 0, 0
-     - 49 s, 22 s
-   * - ``dbl_mshr``
-     - Unit synthesis, then routed
-     - 0, 0
-     - 2,954 s, 28 s
-   * - ``dbl_csr``
-     - Unit synthesis, then routed
-     - 0, 0
-     - 22 s, 8 s
-   * - ``dbl_repl``, ``dbl_data``
-     - no routed netlist
-     - not run
-     - 
+The layout of ``dbl_csr`` was made from RTL 92edb31, and the synthesis of the
+unit from RTL 1be8ff8 gave the same netlist byte for byte, so the proof holds
+for both. The other six units were laid out again from RTL 1be8ff8. All seven
+units also passed both steps on RTL 92edb31 and on RTL 7a02ce7 with the
+layouts of those RTLs. Each unit run took between 10 s and 198 s with its
+synthesis, and a slice run 6 to 10 minutes with its synthesis and the
+gate-level test.
 
-The proof of ``dbl_mshr`` against its RTL used 82% of its 3,600 s budget
-while the machine carried several times its core count in load, and an
-earlier proof of ``dbl_ingress`` took 674 s and one of the slice 320 s under
-the same load, so the times vary widely.
+Before the don't-care rule, the slice proof on RTL 92edb31 ended without an
+answer after 949 s (exit 2), with 659 register bits of the RTL reported
+without a partner in the netlist. Those bits are not the cause. They are the
+bits that synthesis removed as constant or unread (620, most of them in
+``u_repl``) or merged with an equal bit (62), and the stage files name each
+of them. The netlist of the RTL before the miss entries had 600 register bits
+fewer than its reference, and that proof passed. The stage files also matched
+the netlist. What the miss-entry change brought in is the x of the reads past
+the end of the entry arrays. The proof then asked the netlist to agree with every value
+of such an x. From a power-up state with an index past the end, the netlist
+gives one value where the RTL allows any, so the steps from the RTL to the
+netlist could not be closed. With the x taken as a don't care, the same
+netlist and stage files passed in 309 s. A second try that kept the x
+strict and proved from reset (``i_rst_n`` low for one cycle) was ended by a
+termination signal from outside the run after 1,141 s, and gave no verdict.
+The same try on RTL 7a02ce7 had no verdict after 1,632 s and was stopped to
+free the machine for the runs on RTL 1be8ff8.
 
 ``make eqcheck`` runs both the slice proof (``make eqcheck-slice``) and the
 unit proofs (``make eqcheck-units``), and fails when any of them fails or
@@ -697,16 +811,18 @@ the first edge with reset released. The control outputs are ``o_req_ready``,
 ``o_axi_arvalid``, ``o_axi_rready``, ``o_apb_pready``, ``o_apb_pslverr`` and
 ``o_irq``.
 
-The table below gives the result of the run on this release's RTL.
+The table below gives the result of the run on RTL 1be8ff8. The runs on RTL
+92edb31 and 7a02ce7 also passed, with 10,355 cycles and the same number of
+responses.
 
 =================================  ========================================
 Figure                             Result
 =================================  ========================================
 Exit status                        0, test passed
-Cycles                             10,355
+Cycles                             10,425
 Responses checked                  1,834
 Cycles with an unknown control     1 in reset, 0 after its release
-Wall time                          29 s (after synthesis)
+Wall time                          27 s (after synthesis)
 =================================  ========================================
 
 The netlist has no internal names of the RTL, so the testbench built with
