@@ -102,6 +102,7 @@ module dbl_mshr_wbb
   logic  [WBB_ENTRIES-1:0] busy_nxt;
   addr_t                   addr_r      [WBB_ENTRIES];
   logic  [WBB_ENTRIES-1:0] owned_r;
+  logic  [WBB_ENTRIES-1:0] victim_r;
   ent_t                    owner_r     [WBB_ENTRIES];
   logic  [LINE_BEATS-1:0]  filled_r    [WBB_ENTRIES];
   logic  [LINE_BEATS-1:0]  filled_nxt  [WBB_ENTRIES];
@@ -174,18 +175,20 @@ module dbl_mshr_wbb
   wbb_t                    aw_pick;
   logic                    aw_load;
   logic                    aw_valid_r;
+  logic                    aw_take;
   wbb_t                    aw_idx_r;
   addr_t                   aw_addr_r;
-  logic                    aw_take;
 
   // An entry waits for every older entry of its address to finish, so one
   // write per address is outstanding and write-backs keep their order. It
   // also waits while a tracker reads its address, because the read was
-  // ordered first and must not see the new data.
+  // ordered first and must not see the new data. A victim entry does not
+  // wait for its beats, which follow the AW as the data store copies them
+  // in. An uncached write waits for its whole line from the pool.
   always_comb begin
     for (int e = 0; e < WBB_ENTRIES; e++) begin
-      aw_ready_vec[e] = busy_r[e] && !issued_r[e] && (&filled_r[e]) && (older_r[e] == '0)
-                     && !i_hold[e];
+      aw_ready_vec[e] = busy_r[e] && !issued_r[e] && (victim_r[e] || (&filled_r[e]))
+                     && (older_r[e] == '0) && !i_hold[e];
     end
     aw_pick = first_wbb(aw_ready_vec);
     aw_load = (|aw_ready_vec) && (!aw_valid_r || i_axi_awready);
@@ -217,6 +220,7 @@ module dbl_mshr_wbb
     if (!i_rst_n) begin
       busy_r   <= '0;
       issued_r <= '0;
+      victim_r <= '0;
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         filled_r[e] <= '0;
         older_r[e]  <= '0;
@@ -224,6 +228,9 @@ module dbl_mshr_wbb
     end else begin
       busy_r   <= busy_nxt;
       issued_r <= issued_nxt;
+      if (alloc_fire) begin
+        victim_r[alloc_idx] <= i_alloc_valid;
+      end
       for (int e = 0; e < WBB_ENTRIES; e++) begin
         filled_r[e] <= filled_nxt[e];
         older_r[e]  <= older_nxt[e];
@@ -296,6 +303,9 @@ module dbl_mshr_wbb
   logic [WBUF_W-1:0]       wbuf_head;
   logic [WBUF_CNT_W-1:0]   wbuf_count;
   logic                    w_take;
+  logic                    w_last_take;
+  logic [ORDER_CNT_W-1:0]  aw_open_r;
+  logic [ORDER_CNT_W-1:0]  aw_open_nxt;
 
   dbl_fifo #(
       .WIDTH(WBB_W),
@@ -303,8 +313,8 @@ module dbl_mshr_wbb
   ) u_order (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_push  (aw_take),
-      .i_data  (aw_idx_r),
+      .i_push  (aw_load),
+      .i_data  (aw_pick),
       .o_full  (order_full),
       .i_pop   (order_pop),
       .o_data  (order_head),
@@ -312,14 +322,37 @@ module dbl_mshr_wbb
       .o_count (order_count)
   );
 
+  // An entry joins the data order when its address is loaded. Each beat is
+  // read once it is filled, and leaves only once the AW of its burst has been
+  // taken, counted in aw_open_r.
+
   // The beat buffer counts reads still in the RAM, so it never overflows.
   always_comb begin
-    ram_rd_en   = !order_empty
+    ram_rd_en   = !order_empty && filled_r[order_head][beat_sel_r]
                && ((WBUF_CNT_W + 1)'(wbuf_count) + (WBUF_CNT_W + 1)'(read_pend_r)
                    < (WBUF_CNT_W + 1)'(WBUF_DEPTH));
     ram_rd_addr = {order_head, beat_sel_r};
     order_pop   = ram_rd_en && beat_sel_r;
-    w_take      = !wbuf_empty && i_axi_wready;
+    w_take      = o_axi_wvalid && i_axi_wready;
+    w_last_take = w_take && o_axi_wlast;
+  end
+
+  // AW handshakes ahead of the data
+  always_comb begin
+    aw_open_nxt = aw_open_r;
+    if (aw_take && !w_last_take) begin
+      aw_open_nxt = aw_open_r + ORDER_CNT_W'(1);
+    end else if (!aw_take && w_last_take) begin
+      aw_open_nxt = aw_open_r - ORDER_CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_open_r <= '0;
+    end else begin
+      aw_open_r <= aw_open_nxt;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -351,7 +384,7 @@ module dbl_mshr_wbb
       .o_count (wbuf_count)
   );
 
-  assign o_axi_wvalid = !wbuf_empty;
+  assign o_axi_wvalid = !wbuf_empty && (aw_open_r != '0);
   assign o_axi_wdata  = wbuf_head[BEAT_W-1:0];
   assign o_axi_wstrb  = wbuf_head[BEAT_W+:BE_W];
   assign o_axi_wlast  = wbuf_head[RAM_WIDTH];
@@ -439,11 +472,11 @@ module dbl_mshr_wbb
 
   a_wr_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_valid |-> busy_r[i_wr.wbb] && !issued_r[i_wr.wbb])
+    i_wr_valid |-> busy_r[i_wr.wbb] && !filled_r[i_wr.wbb][i_wr.beat])
   else $error("dbl_mshr_wbb: beat write to an idle entry");
 
   a_order_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take |-> !order_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_load |-> !order_full)
   else $error("dbl_mshr_wbb: write order queue overflow");
 
   a_wbuf_room :
@@ -458,6 +491,11 @@ module dbl_mshr_wbb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && !i_alloc_valid |-> o_req_grant)
   else $error("dbl_mshr_wbb: reserved uncached write refused");
+
+  a_aw_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (w_last_take |-> (aw_open_r != '0)) and (32'(aw_open_r) <= WBB_ENTRIES))
+  else $error("dbl_mshr_wbb: write data without its address");
 
   a_order_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(order_count) <= WBB_ENTRIES)
