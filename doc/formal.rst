@@ -957,8 +957,9 @@ with ``ROUND_TRIP`` = 8 and N = 1. Two copies of the harness narrow it down.
 With no walker slot, ``bound`` finds no counterexample to depth 30 (47 s).
 With its own address for each entry, it finds none through step 28, and
 step 29, at which the run above fails, did not finish in 6 minutes. The
-bound of the interface specification counts no operation decided later, so
-it does not cover a walker operation decided after the request. No run
+interface specification now counts in ``N`` the walker operations handed an
+entry before the request, which makes N = 1 here, but the bound stays 24
+because ``WBB_ENTRIES`` is 2, so the failure stands. No run
 checked a waiter with more than one operation ahead, because its bound lies
 beyond depth 30.
 
