@@ -14,10 +14,9 @@ trees for every net with more than twelve loads, so each slack of sections 2
 to 6 is the static timing of the synthesized netlist with estimated wires and
 an ideal clock. The reset input is not timed before placement.
 
-Two builds were synthesized, and the figures of sections 2 to 4, 5.2 and 6
-come from one run of each on the RTL with the forwarded tag compare of
-``dbl_tag_cmp`` described in section 5.2 and the write-back reservation of
-``dbl_mshr``:
+Two builds were synthesized, and the figures of sections 2 to 4 and of the
+first rows of section 6 come from one run of each on the RTL of this release
+(commit 3eff2c6, the last that changed ``rtl/``):
 
 - the full-size slice, by ``make synth`` from ``rtl/dbl_full.f``
 - the 128 KB slice, by ``make synth-layout`` from ``rtl/dbl_layout.f``
@@ -30,8 +29,8 @@ is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 373,676 cells and 466 macros. Its worst slack is
--17.2 ps, in ``u_mshr`` (section 6).
+The full-size build has 371,368 cells and 466 macros. Its worst slack is
++35.7 ps, in ``u_mshr``, and no path misses the clock.
 The table below gives the figures of each unit from ``make synth``.
 
 .. list-table::
@@ -45,49 +44,49 @@ The table below gives the figures of each unit from ``make synth``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 60,506
+     - 61,003
      - 8,658
      - 10 fakeregfile_64x64
-     - 56
-     - ``u_ingress.u_out.out_req_r[33]``
+     - 82
+     - ``u_ingress.u_out.out_req_r[72]``
    * - ``u_idx``
-     - 5,145
+     - 5,220
      - 1,008
      - none
-     - 134
-     - ``u_idx.g_skew[1].u_perm.stage1_r[35]``
+     - 162
+     - ``u_idx.g_skew[0].u_perm.stage1_r[28]``
    * - ``u_tag``
-     - 59,543
+     - 59,277
      - 3,244
      - 48 fakeram7_2048x39
-     - 128
-     - ``u_tag.u_ram.g_skew[1].g_way[7].u_ram.g_macro.u_hold.row_r``
+     - 284
+     - ``u_tag.u_conf.rank_r[23][4]``
    * - ``u_repl``
-     - 19,318
-     - 3,726
+     - 19,661
+     - 3,735
      - 130 fakeregfile_128x64
-     - 29
-     - ``u_repl.u_cmd_fifo.count_r[2]``
+     - 93
+     - ``u_repl.u_exec.pair_r[90]``
    * - ``u_mshr``
-     - 108,082
-     - 12,717
+     - 108,339
+     - 12,448
      - 7 fakeregfile_32x46
-     - -17
-     - ``u_mshr.u_ent.u_chain.cursor_r[31][0]``
+     - 36
+     - ``u_mshr.u_ent.u_read.quota_self_r[3]``
    * - ``u_data``
-     - 94,381
-     - 11,016
+     - 91,791
+     - 10,487
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 157
-     - ``u_data.g_bank[0].g_half[1].u_ram.g_macro.g_row[2].g_col[0].g_256x256.u_macro.addr_in[3]``
+     - 252
+     - ``u_data.g_bank[2].g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.addr_in[0]``
    * - ``u_csr``
-     - 11,043
+     - 10,997
      - 2,413
      - none
      - 372
      - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 15,658
+     - 15,080
      - 
      - 
      - 
@@ -96,8 +95,8 @@ The table below gives the figures of each unit from ``make synth``.
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 305,992 cells and 78 macros. Its worst slack is
-+9.3 ps, in ``u_mshr``, and no path misses the clock. The table below
+The 128 KB build has 302,359 cells and 78 macros. Its worst slack is
++38.0 ps, in ``u_mshr``, and no path misses the clock. The table below
 gives the figures of each unit from ``make synth-layout``.
 
 .. list-table::
@@ -111,49 +110,49 @@ gives the figures of each unit from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 61,091
+     - 60,785
      - 8,658
      - 10 fakeregfile_64x64
-     - 98
-     - ``u_ingress.u_queue.slot_succ_r[6][5]``
+     - 54
+     - ``u_ingress.u_out.out_req_r[44]``
    * - ``u_idx``
-     - 4,941
+     - 5,037
      - 976
      - none
-     - 262
-     - ``u_idx.g_skew[0].u_perm.stage1_r[4]``
+     - 227
+     - ``u_idx.g_skew[0].u_perm.stage1_r[6]``
    * - ``u_tag``
-     - 47,961
+     - 47,544
      - 2,908
      - 24 fakeram7_128x64
-     - 199
-     - ``u_tag.d_count_tie_r``
+     - 145
+     - ``u_tag.d_skew1_more_r``
    * - ``u_repl``
-     - 14,326
-     - 3,502
+     - 14,439
+     - 3,511
      - 6 fakeregfile_128x64
-     - 129
-     - ``u_repl.u_exec.pair_r[66]``
+     - 277
+     - ``u_repl.u_exec.pair_r[102]``
    * - ``u_mshr``
-     - 107,554
-     - 12,543
+     - 106,195
+     - 12,278
      - 7 fakeregfile_32x46
-     - 9
-     - ``u_mshr.u_ent.u_chain.cursor_r[4][3]``
+     - 38
+     - ``u_mshr.u_ent.u_step.phase_r[3][0]``
    * - ``u_data``
-     - 44,781
-     - 10,960
+     - 43,026
+     - 10,431
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 609
-     - ``u_data.g_bank[2].g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.addr_in[2]``
+     - 454
+     - ``u_data.u_rsp.buf_count_r[6]``
    * - ``u_csr``
-     - 10,827
+     - 10,788
      - 2,409
      - none
-     - 515
+     - 624
      - ``u_csr.u_walk.lock_clear_r``
    * - ``top``
-     - 14,511
+     - 14,545
      - 
      - 
      - 
@@ -169,14 +168,14 @@ below gives the worst slack of the paths that end in the stage registers of
 =====================================  ==============  =====================
 Stage                                  ``make synth``  ``make synth-layout``
 =====================================  ==============  =====================
-Stage 1, rounds 0 to 2 (``stage1_r``)  134             262
-Stage 2, rounds 3 to 5 (``stage2_r``)  820             876
+Stage 1, rounds 0 to 2 (``stage1_r``)  162             227
+Stage 2, rounds 3 to 5 (``stage2_r``)  799             884
 =====================================  ==============  =====================
 
 Stage 1 starts at the conflict engine state of ``dbl_tag``
 (``u_tag.u_conf.state_r``) and stage 2 at the tweak register of stage 1
 (``tweak1_r``). Both stages meet the clock, stage 1 of the full-size build
-with the least margin (134 ps).
+with the least margin (162 ps).
 
 5. Timing Changes
 =================
@@ -349,8 +348,8 @@ Register                ``make synth``  ``make synth-layout``
 6. Failing Paths
 ================
 
-The table below lists the paths that miss the clock in the runs of sections 2
-and 3, and the paths that missed it in earlier runs.
+No path misses the clock in the runs of sections 2 and 3. The table below
+lists the paths that missed it in earlier runs of this release's work.
 
 .. list-table::
    :header-rows: 1
@@ -360,19 +359,22 @@ and 3, and the paths that missed it in earlier runs.
      - Slack (full, 128 KB)
      - Cause and state
    * - ``u_mshr.r_ent_r`` to ``u_mshr.u_ent.u_chain.cursor_r``
-     - -17.2, 9.3
+     - met, met
      - The read entry of ``dbl_mshr`` into the chain cursors of the miss
-       entries. ``dbl_mshr_chain`` changed with the write-back reservation,
-       which was merged before this run. It is not fixed.
+       entries. Missed by 17.2 ps at full size in the run after the merge of
+       the write-back reservation. The worst endpoints of ``u_mshr`` are now
+       +35.7 ps and +38.0 ps (sections 2 and 3), in the tracker quota and
+       the entries' phase registers.
    * - ``u_ingress.u_queue.blocked_r`` to ``u_ingress.u_out.out_req_r``
      - -160.0, met
      - Missed in the run of the tag compare change before the merge, whose
-       ``dbl_ingress`` RTL was that of the run before it (+59.4 ps). It has
-       +55.9 ps at full size in the run of section 2.
+       ``dbl_ingress`` RTL was that of the run before it (+59.4 ps). The
+       worst endpoint of ``u_ingress`` has +82.3 ps at full size in the run
+       of section 2.
    * - ``u_mshr.r_ent_r`` to the chip enables of the ``u_data`` macros
      - -81.6, met
      - Missed in the same run, with ``dbl_mshr`` and ``dbl_data`` unchanged
-       (+303.7 ps before). The worst endpoint of ``u_data`` has +156.6 ps at
+       (+303.7 ps before). The worst endpoint of ``u_data`` has +251.9 ps at
        full size in the run of section 2.
    * - ``u_tag.cmp_set_r`` to ``u_tag.d_hit_r``
      - 344.2, 617.3
@@ -396,17 +398,15 @@ and 3, and the paths that missed it in earlier runs.
      - Missed by 3.5 ps at 128 KB in one run, through a priority chain that
        synthesis had built for the pick of the entries' own write-back
        requests and its address select. The pick is now one-hot, from a
-       prefix search of log depth. The worst endpoints
-       of ``u_mshr`` are -17.2 ps and +9.3 ps (sections 2 and 3).
+       prefix search of log depth.
    * - ``u_ingress.u_credit.held_r`` to ``u_ingress.u_credit.quota_self_r``
      - met, met
      - Missed by 0.8 ps and 36 ps in earlier runs. The reserve sum is now
        registered (section 5).
 
 The slack of the rows below the first four comes from the runs of section
-5.1, because the reports give only the ten worst endpoints of each unit. The
-second and third rows come from the runs of the tag compare change before
-the merge.
+5.1 and that of the second to fourth rows from the runs of the tag compare
+change, because the reports give only the ten worst endpoints of each unit.
 
 Synthesis trades spare time for area, so a path that is not changed can move
 by 200 ps or more between runs of slightly different RTL, as the second and
