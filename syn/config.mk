@@ -30,8 +30,8 @@ export MACRO_PLACE_HALO   = 2 2
 # has 212 of them on its 33.6 um edge, 0.024 um from the ends of its M4 supply
 # rails. With a 2 um halo the macro placer set such pin edges 4 to 5 um apart,
 # and the router left over 600 violations there in dbl_repl and dbl_data. A 6 um
-# side halo halves them in dbl_repl, which keeps it, but does not clear them.
-ifeq ($(DESIGN_NAME),dbl_repl)
+# side halo halves them but does not clear them, and both units keep it.
+ifneq ($(filter $(DESIGN_NAME),dbl_repl dbl_data),)
 export MACRO_PLACE_HALO   = 6 2
 endif
 
@@ -68,6 +68,12 @@ export PLACE_DENSITY      = 0.50
 # between the estimated wires of repair and the extracted ones of sign-off.
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
+
+# The early victim tag read of the install engine leaves dbl_repl a few ps
+# short after routing, so its repair aims 50 ps over the requirement.
+ifeq ($(DESIGN_NAME),dbl_repl)
+export SETUP_SLACK_MARGIN = 50
+endif
 
 # ------------------------------------------------------------------------------
 # Hooks
