@@ -480,14 +480,17 @@ Variable                   Value                   Use
 ``GDS_ALLOW_EMPTY``        ``fake.*``              The macros have no GDS
 ``MACRO_PLACE_HALO``       2 um, 2 um              Keep-out around each macro,
                                                    6 um beside the macros of
-                                                   ``dbl_repl``
+                                                   ``dbl_repl`` and
+                                                   ``dbl_data``
 ``CORE_UTILIZATION``       40 %                    Core size from cell area
 ``PLACE_DENSITY``          0.50                    Target density of placement
 ``HOLD_SLACK_MARGIN``      20 ps                   Hold repaired beyond the
                                                    requirement, to cover the
                                                    gap between estimated and
                                                    extracted wires
-``SETUP_SLACK_MARGIN``     0 ps
+``SETUP_SLACK_MARGIN``     0 ps                    Setup repaired to the
+                                                   requirement, 50 ps beyond it
+                                                   in ``dbl_repl``
 ``PRE_CTS_TCL``            ``reset_timing.tcl``    Reset timed from the clock
                                                    tree on (section 7.1)
 ``POST_CTS_TCL``           ``hold_repair.tcl``     Second hold repair of
@@ -525,6 +528,8 @@ Unit          RTL          Halo (x, y)     Pin columns        Violations
 ``dbl_data``  earlier      6 um, 2 um      as placed          3,032
 ``dbl_data``  ``92edb31``  2 um, 2 um      as placed          638
 ``dbl_data``  ``92edb31``  2 um, 2 um      between M5 tracks  0
+``dbl_data``  ``ffb1dfa``  2 um, 2 um      between M5 tracks  27
+``dbl_data``  ``3eff2c6``  6 um, 2 um      between M5 tracks  0
 ============  ===========  ==============  =================  ==========
 
 The run of ``dbl_data`` with the 6 um halo was stopped after three rounds of
@@ -537,8 +542,10 @@ whose column an M5 track crossed (``u_count.u_dom_count`` row 0 and
 none. In ``dbl_data``, 615 of the 638 violations sat at the pin column that
 columns 3 and 7 of the response buffer (``u_rsp.u_buf``) share at
 x = 349.3 um, 2.3 um from the back of its column 0, and 16 in one spot
-between macro corners near (291, 190) um. Every later run of the two units
-with the move left no violation.
+between macro corners near (291, 190) um. With the move, the runs of
+``dbl_repl`` left no violation. On the release RTL ``dbl_data`` kept 27 on
+M4, at the pin column of ``u_rsp.u_buf`` column 7 near x = 42.3 um, which the
+6 um halo cleared.
 
 Most of the hold repair falls on paths from the input ports, because their
 minimum input delay is 50 ps while the clock reaches the registers of a
@@ -553,7 +560,10 @@ the hold of ``dbl_data`` once more after the clock tree, with a budget of
 on the setup paths from the same ports. On the same RTL, ``dbl_repl``
 missed setup by 10.9 ps at WC from ``i_part_bitmap`` to the draw counts
 (``u_draw.count_r``), through hold buffers of that input. It met setup with
-192.8 ps to spare on the RTL of this release, with no change of settings.
+192.8 ps to spare on RTL ``1be8ff8``, with no change of settings. On the
+release RTL, whose install engine reads the victim tag earlier, it missed
+setup by 4.8 ps at WC after routing with a setup margin of 0 ps, and met it
+with 51.4 ps to spare with the 50 ps margin of the table above.
 
 7.3 Results
 -----------
@@ -570,23 +580,23 @@ the signal nets that have no wire.
 RTL gives the last commit that changed ``rtl/`` when the unit was
 synthesized for its run, which ``make pnr`` records in
 ``build/pnr/NAME/rtl_commit``. A run from RTL with local changes is marked
-``-dirty`` there. Every unit of the table meets sign-off. Six units were
-laid out from the RTL of this release (``1be8ff8``). ``dbl_csr`` was laid
-out from ``92edb31``. Synthesized again from ``1be8ff8`` as its layout run
-was, it gave byte for byte the netlist that was laid out.
+``-dirty`` there. Every unit of the table meets sign-off. The RTL of this
+release is ``3eff2c6``. ``dbl_ingress``, ``dbl_idx``, ``dbl_tag`` and
+``dbl_csr`` were laid out from ``ffb1dfa``, and no file of these four units
+changed between the two commits.
 
 .. pnr-table-start
 
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
 Unit             RTL          Cells    Area (um2)  Util. (%)  Setup WC  TNS WC  Setup BC  TNS BC  Hold  DRC  Unrouted  Result
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
-``dbl_ingress``  ``1be8ff8``  62,369   11,976      46.3       219.9     0.0     894.6     0.0     34.2  0    0         met
-``dbl_idx``      ``1be8ff8``  5,635    857         43.6       831.8     0.0     1430.7    0.0     30.4  0    0         met
-``dbl_tag``      ``1be8ff8``  47,626   15,100      42.3       226.9     0.0     893.8     0.0     36.3  0    0         met
-``dbl_repl``     ``1be8ff8``  18,211   5,101       49.4       192.8     0.0     882.8     0.0     27.2  0    0         met
-``dbl_mshr``     ``1be8ff8``  110,019  15,793      44.3       137.2     0.0     889.5     0.0     32.4  0    0         met
-``dbl_data``     ``1be8ff8``  43,974   58,131      43.0       106.8     0.0     835.2     0.0     22.3  0    0         met
-``dbl_csr``      ``92edb31``  12,037   1,792       46.4       807.7     0.0     1341.9    0.0     40.2  0    0         met
+``dbl_ingress``  ``ffb1dfa``  62,378   11,527      44.6       458.9     0.0     1114.9    0.0     30.6  0    0         met
+``dbl_idx``      ``ffb1dfa``  5,635    857         43.6       831.8     0.0     1430.7    0.0     30.4  0    0         met
+``dbl_tag``      ``ffb1dfa``  50,619   15,537      42.6       295.0     0.0     936.0     0.0     36.6  0    0         met
+``dbl_repl``     ``3eff2c6``  18,385   5,122       49.4       51.4      0.0     903.0     0.0     24.4  0    0         met
+``dbl_mshr``     ``3eff2c6``  110,136  16,543      46.6       137.6     0.0     891.4     0.0     33.9  0    0         met
+``dbl_data``     ``3eff2c6``  44,702   58,800      43.5       247.5     0.0     902.2     0.0     27.6  0    0         met
+``dbl_csr``      ``ffb1dfa``  12,037   1,792       46.4       807.7     0.0     1341.9    0.0     40.2  0    0         met
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
 
 .. pnr-table-end
