@@ -630,8 +630,8 @@ File                                     Contents
 The synthesized 128 KB build and the seven routed units were proved equal to
 their RTL, and the synthesized netlist ran one top-level test from unknown
 register values with the ASAP7 cell models. The last runs were made on RTL
-1be8ff8, which ``main`` carried as 6157bb0. The RTL is named here by the last
-commit that changed ``rtl/``. These runs are outside CI, and
+3eff2c6, the RTL of this release. The RTL is named here by the last commit
+that changed ``rtl/``. These runs are outside CI, and
 ``tools/README.rst`` gives the tool behind each step. Sections 8.3 and 8.4
 give the results.
 
@@ -767,20 +767,23 @@ Proof            RTL      Netlist                   Exit  Wall time
 128 KB slice     92edb31  295,531 cells, 78 macros  0     227 s
 128 KB slice     7a02ce7  298,521 cells, 78 macros  0     261 s
 128 KB slice     1be8ff8  303,115 cells, 78 macros  0     326 s
-``dbl_idx``      1be8ff8  5,635 cells               0, 0  5 s, 2 s
-``dbl_csr``      1be8ff8  12,037 cells              0, 0  36 s, 6 s
-``dbl_tag``      1be8ff8  47,626 cells, 24 macros   0, 0  30 s, 6 s
-``dbl_ingress``  1be8ff8  62,369 cells, 10 macros   0, 0  27 s, 6 s
-``dbl_repl``     1be8ff8  18,211 cells, 6 macros    0, 0  8 s, 3 s
-``dbl_data``     1be8ff8  43,974 cells, 31 macros   0, 0  34 s, 11 s
-``dbl_mshr``     1be8ff8  110,019 cells, 7 macros   0, 0  128 s, 19 s
+128 KB slice     3eff2c6  302,359 cells, 78 macros  0     157 s
+``dbl_idx``      3eff2c6  5,635 cells               0, 0  2 s, 1 s
+``dbl_csr``      3eff2c6  12,037 cells              0, 0  8 s, 1 s
+``dbl_tag``      3eff2c6  50,619 cells, 24 macros   0, 0  15 s, 3 s
+``dbl_ingress``  3eff2c6  62,378 cells, 10 macros   0, 0  29 s, 5 s
+``dbl_repl``     3eff2c6  18,385 cells, 6 macros    0, 0  7 s, 1 s
+``dbl_data``     3eff2c6  44,702 cells, 31 macros   0, 0  15 s, 3 s
+``dbl_mshr``     3eff2c6  110,136 cells, 7 macros   0, 0  43 s, 8 s
 ===============  =======  ========================  ====  ===========
 
-The layout of ``dbl_csr`` was made from RTL 92edb31, and the synthesis of the
-unit from RTL 1be8ff8 gave the same netlist byte for byte, so the proof holds
-for both. The other six units were laid out again from RTL 1be8ff8. All seven
-units also passed both steps on RTL 92edb31 and on RTL 7a02ce7 with the
-layouts of those RTLs. Each unit run took between 10 s and 198 s with its
+The unit proofs of RTL 3eff2c6 take the layouts of section 7.3. Those of
+``dbl_ingress``, ``dbl_idx``, ``dbl_tag`` and ``dbl_csr`` were made from RTL
+ffb1dfa, and the synthesis of each from RTL 3eff2c6 gave the netlist of its
+layout byte for byte, as the first step requires. The slice netlist of RTL
+3eff2c6 is byte for byte that of ``make synth-layout``. All seven units also
+passed both steps on RTL 92edb31, 7a02ce7 and 1be8ff8 with the layouts of
+those RTLs. Each unit run took between 10 s and 198 s with its
 synthesis, and a slice run 6 to 10 minutes with its synthesis and the
 gate-level test.
 
@@ -821,18 +824,18 @@ the first edge with reset released. The control outputs are ``o_req_ready``,
 ``o_axi_arvalid``, ``o_axi_rready``, ``o_apb_pready``, ``o_apb_pslverr`` and
 ``o_irq``.
 
-The table below gives the result of the run on RTL 1be8ff8. The runs on RTL
-92edb31 and 7a02ce7 also passed, with 10,355 cycles and the same number of
-responses.
+The table below gives the result of the run on RTL 3eff2c6. The runs on RTL
+92edb31, 7a02ce7 and 1be8ff8 also passed, with 10,355 to 10,425 cycles and
+the same number of responses.
 
 =================================  ========================================
 Figure                             Result
 =================================  ========================================
 Exit status                        0, test passed
-Cycles                             10,425
+Cycles                             10,371
 Responses checked                  1,834
 Cycles with an unknown control     1 in reset, 0 after its release
-Wall time                          27 s (after synthesis)
+Wall time                          22 s (after synthesis)
 =================================  ========================================
 
 The netlist has no internal names of the RTL, so the testbench built with
