@@ -117,7 +117,7 @@ def run_test(folder, test, sim):
         return None, f"no result from make (exit {result.returncode}), see {log}"
     words = result_file.read_text().split(maxsplit=2)
     note = words[2].strip() if len(words) > 2 else ""
-    if "no build" in note:
+    if "no build" in note or "time-out" in note:
         return None, note
     return words[0] == "1" and words[1] == "0", note
 

@@ -263,6 +263,7 @@ module tb_mshr;
 
   int          cycle;
   int          errors;
+  localparam int ERROR_LIMIT = 1000;
   int          seed;
   int          done_requests;
   int          issued_requests;
@@ -429,10 +430,16 @@ module tb_mshr;
     return 1'b0;
   endfunction
 
+  // A fault that repeats every cycle ends the run at the error limit, so the
+  // count cannot wrap and the log stays small.
   task automatic fail(input string msg);
     errors++;
     if (errors < 20) begin
       $display("ERROR cycle %0d: %s", cycle, msg);
+    end
+    if (errors >= ERROR_LIMIT) begin
+      $display("FAIL mshr_unit (error limit of %0d reached)", ERROR_LIMIT);
+      $fatal(1, "mshr_unit failed");
     end
   endtask
 
