@@ -159,10 +159,9 @@ previous read. A write's AWID is its write-back entry (section 8.5).
 
 Write data of a burst follows the order of the write addresses. Read data of
 different IDs may interleave, and the beats of one ID arrive in order.
-``o_axi_bready`` is high from the first clock edge at which ``i_rst_n`` is
-sampled high. ``o_axi_rready``
-depends only on the data store and is never low for longer than the data store
-needs to write two beats. An ``xRESP`` other than OKAY is an error.
+``o_axi_bready`` is high whenever ``i_rst_n`` is high. ``o_axi_rready``
+depends only on the data store and is low for at most two cycles in a row
+while a beat is offered. An ``xRESP`` other than OKAY is an error.
 
 2.5 APB4 slave
 --------------
@@ -510,8 +509,9 @@ draws and by conflict choices.
 
 Operations decided after a conflict see its tag moves and writes as if they
 had completed before their own lookup. ``MODE`` fields written while requests
-are in flight take effect from the next conflict or install decided after the
-write's access phase.
+are in flight take effect from the first decision step after the write's
+access phase, so a request whose decision spans the write can use the old
+fields in some steps and the new ones in others.
 
 6. Reset, Clear and Keys
 ========================
@@ -524,9 +524,9 @@ dropped without response, and AXI transfers in flight are abandoned. The AXI
 slave and the upstream partner must be reset with the slice. RAM contents are
 not reset.
 
-During reset ``o_req_ready``, ``o_rsp_valid``, ``o_axi_awvalid``,
-``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready``, ``o_axi_rready``,
-``o_apb_pready`` and ``o_irq`` are low.
+During reset (while ``i_rst_n`` is low) ``o_req_ready``, ``o_rsp_valid``,
+``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready``,
+``o_axi_rready``, ``o_apb_pready`` and ``o_irq`` are low.
 
 6.2 RAM clear
 -------------
@@ -594,9 +594,9 @@ Accesses to addresses not in the map return PSLVERR, and writes to read-only
 registers return PSLVERR. A write with an illegal value returns PSLVERR and
 changes nothing. The table below gives the map.
 
-==========  ========================  ======  =========================================
+==========  ========================  ======  =============================================
 Address     Name                      Access  Description
-==========  ========================  ======  =========================================
+==========  ========================  ======  =============================================
 0x0000      ID                        RO      0x44424C01
 0x0004      CONFIG                    RO      Build geometry
 0x0008      MODE                      RW      Usable ways, relocation, tie-break
@@ -605,8 +605,8 @@ Address     Name                      Access  Description
 0x0014      COMMAND                   WO      Refresh command
 0x0018      IRQ_STATUS                RW1C    Interrupt causes
 0x001C      IRQ_ENABLE                RW      Interrupt enables
-0x0020      ERR_ADDR_LO               RO      Write-back error line address, bits 31:0
-0x0024      ERR_ADDR_HI               RO      Write-back error line address, bits 41:32
+0x0020      ERR_ADDR_LO               RO      Write error line address, bits 31:0
+0x0024      ERR_ADDR_HI               RO      Write error line address, bits 41:32
 0x0040      KEY_SKEW0_LO              WO      Shadow key of skew 0, bits 31:0
 0x0044      KEY_SKEW0_HI              WO      Shadow key of skew 0, bits 63:32
 0x0048      KEY_SKEW1_LO              WO      Shadow key of skew 1, bits 31:0
@@ -629,19 +629,19 @@ Address     Name                      Access  Description
 0x081C      CNT_CONFLICTS             RO      Conflict events since the last key swap
 0x0820      CNT_UNCACHED              RO      Requests served uncached
 0x0824      CNT_REFRESHES             RO      Key refreshes
-0x0828      CNT_MEM_ERRORS            RO      Memory error responses
+0x0828      CNT_MEM_ERRORS            RO      Read bursts and write responses with an error
 0x082C      CNT_STASHES               RO      Stash requests decided
 0x0C00+4d   CNT_DOMAIN_CONFLICTS[d]   RO      Conflict events of domain d
-==========  ========================  ======  =========================================
+==========  ========================  ======  =============================================
 
 Counters are 32 bits, wrap at 2^32 and reset to zero. A request is counted
 once, at its first decision, as a hit or a miss. A request that waits behind
-an older request to its address, a miss or a request waiting for a write-back
-entry (section 8.5), counts as a miss, and its later replay is not counted
-again. A malformed request counts in neither, and ``CNT_STASHES``
-counts well-formed Stash requests only. ``CNT_INSTALLS``, ``CNT_UNCACHED`` and
-``CNT_CONFLICTS`` count every install, uncached service and conflict, including
-those of a waiter that misses on replay. ``CNT_CONFLICTS`` is cleared by a key
+an older request to its address (a miss, a Clean-Invalidate hit or a request
+waiting for a write-back entry, section 8.5) counts as a miss, and its later
+replay is not counted again. A malformed request counts in neither, and
+``CNT_STASHES`` counts well-formed Stash requests only. ``CNT_INSTALLS``,
+``CNT_UNCACHED`` and ``CNT_CONFLICTS`` count every install, uncached service
+and conflict, including those of a waiter that misses on replay. ``CNT_CONFLICTS`` is cleared by a key
 swap. ``CNT_DOMAIN_CONFLICTS[d]`` counts the conflict events of installs by
 domain ``d`` since reset and is cleared by the RAM clear. A read of it takes up
 to four wait states.
@@ -691,7 +691,8 @@ The following writes are illegal and return PSLVERR:
 * a ``COMMAND`` write with a bit other than bit 0 set.
 
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` capture the line address of the first
-write-back error after ``IRQ_STATUS.MEM_WRITE_ERR`` was last clear.
+AXI write error (write-back or uncached write) after
+``IRQ_STATUS.MEM_WRITE_ERR`` was last clear, and reset to zero.
 
 8. Admission
 ============
