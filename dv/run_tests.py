@@ -53,22 +53,21 @@ def read_known(path):
     if not path:
         return known
     with open(path) as f:
-        for line in f:
+        for number, line in enumerate(f, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            name, _, reason = line.partition(" ")
-            known[name] = reason.strip()
+            words = line.split(None, 2)
+            parts = words[0].split("/")
+            if (len(words) < 3 or len(parts) != 3 or parts[1] not in CONFIGS
+                    or not parts[2].isdigit()):
+                sys.exit(f"{path}:{number}: expected 'name/build/seed figure reason'")
+            known.setdefault(words[0], {})[words[1]] = words[2]
     return known
 
 
 def test_label(test):
     return f"{test['name']}/{test['config']}/{test['seed']}"
-
-
-def is_known(test, known):
-    keys = (test["name"], f"{test['name']}/{test['config']}", test_label(test))
-    return any(key in known for key in keys)
 
 # -----------------------------------------------------------------------------
 # Builds
@@ -113,20 +112,72 @@ def combined_flist(config, build_dir):
 # -----------------------------------------------------------------------------
 
 
-def judge(returncode, output, timed_out):
+FIGURE_LINE = re.compile(r"^FIGURE (\S+) value (\S+) limit (\S+) (met|missed): (.*)$")
+SIM_ERROR = re.compile(r"^(ERROR|FATAL)\b|%(Error|Fatal)|: error: ")
+SIM_STOP = re.compile(r"%Error: .*Verilog \$stop$")
+TEST_END = re.compile(r"(%Fatal|^FATAL).*: (test failed|cycle watchdog)$")
+
+
+def read_output(returncode, output, timed_out):
+    """Failing checks and figure lines of one run. Each check is a pair of the
+    missed figure's name (None for any other failure) and its line."""
+    checks = []
+    figures = []
+    closing = None
+    end_seen = False
+    after_end = False
+    for line in output.splitlines():
+        line = line.rstrip()
+        if after_end and SIM_STOP.search(line):
+            after_end = False
+            continue
+        after_end = False
+        if line.startswith("FIGURE"):
+            match = FIGURE_LINE.match(line)
+            if not match:
+                checks.append((None, f"unparsed figure line: {line}"))
+                continue
+            figures.append(match.group(1))
+            if match.group(4) == "missed":
+                checks.append((match.group(1), line))
+        elif line.startswith(("TEST PASSED", "TEST FAILED")):
+            closing = line
+            if "watchdog" in line:
+                checks.append((None, line))
+        elif closing and closing.startswith("TEST FAILED") and not end_seen \
+                and TEST_END.search(line):
+            end_seen = True
+            after_end = True
+        elif SIM_ERROR.search(line):
+            checks.append((None, line))
     if timed_out:
-        return False, "wall-clock timeout"
-    if "watchdog" in output:
-        return False, "cycle watchdog"
-    for pattern in (r"^(ERROR|FATAL)\b.*$", r"^.*%(Error|Fatal).*$", r"^.*: error: .*$"):
-        match = re.search(pattern, output, re.M)
-        if match:
-            return False, match.group(0)[:160]
-    if returncode != 0:
-        return False, f"exit code {returncode}"
-    if "TEST PASSED" not in output:
-        return False, "no pass line"
-    return True, ""
+        checks.append((None, "wall-clock time-out"))
+    elif closing is None:
+        checks.append((None, f"no pass or fail line (exit code {returncode})"))
+    elif closing.startswith("TEST PASSED") and returncode != 0:
+        checks.append((None, f"exit code {returncode} after the pass line"))
+    elif closing.startswith("TEST FAILED") and not checks:
+        checks.append((None, f"no failing check printed: {closing}"))
+    return checks, figures
+
+
+def judge(test, output_checks, figures, known):
+    """PASS, KNOWN or FAIL, with a short reason. A listed run is known only
+    when each failing check is a missed figure listed for it, and each listed
+    figure printed its line."""
+    listed = known.get(test_label(test), {})
+    missing = [name for name in listed if name not in figures]
+    if missing:
+        return "FAIL", "no line for listed figure " + ", ".join(missing)
+    if not output_checks:
+        if listed:
+            return "PASS", "listed figures met: " + ", ".join(listed)
+        return "PASS", ""
+    unlisted = [line for name, line in output_checks if name not in listed]
+    if unlisted:
+        return "FAIL", unlisted[0][:160]
+    return "KNOWN", "figures missed: " + ", ".join(
+        dict.fromkeys(name for name, _ in output_checks))
 
 
 def run_one(test, args, binaries, flists):
@@ -136,7 +187,7 @@ def run_one(test, args, binaries, flists):
     if args.sim == "verilator":
         binary = binaries.get(test["config"])
         if binary is None:
-            return test, False, "build failed", []
+            return test, [(None, "build failed")], [], []
         cmd = [binary] + plusargs + [
             f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2",
             "+verilator+error+limit+100",
@@ -166,9 +217,9 @@ def run_one(test, args, binaries, flists):
         f.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
         f.write(output)
         f.write(f"\nwall time {time.time() - start:.1f} s\n")
-    passed, reason = judge(returncode, output, timed_out)
-    metrics = re.findall(r"^METRIC .*$", output, re.M)
-    return test, passed, reason, metrics
+    checks, figures = read_output(returncode, output, timed_out)
+    metrics = re.findall(r"^(?:METRIC|FIGURE) .*$", output, re.M)
+    return test, checks, figures, metrics
 
 
 def main():
@@ -224,19 +275,19 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t, args, binaries, flists) for t in tests]
         for future in concurrent.futures.as_completed(futures):
-            test, ok, reason, found = future.result()
+            test, checks, figures, found = future.result()
             label = test_label(test)
             metrics += [f"{m} ({label})" for m in found]
-            if is_known(test, known):
-                known_count += 1
-                state = "passes" if ok else reason
-                print(f"KNOWN {label} ({state})", flush=True)
-            elif ok:
+            state, reason = judge(test, checks, figures, known)
+            if state == "PASS":
                 passed += 1
-                print(f"PASS {label}", flush=True)
+            elif state == "KNOWN":
+                known_count += 1
             else:
                 failed += 1
-                print(f"FAIL {label} ({reason})", flush=True)
+            lines = [f"{state} {label}" + (f" ({reason})" if reason else "")]
+            lines += [f"  {line}" for _, line in checks]
+            print("\n".join(lines), flush=True)
 
     for line in metrics:
         print(line)

@@ -67,6 +67,7 @@ package dbl_tb_pkg;
     longint      budget;
     int          errors;
     int          error_limit;
+    int          figures_missed;
     ref_model    model;
     logic [63:0] salt;
     ref_key_t    key_skew0;
@@ -138,16 +139,35 @@ package dbl_tb_pkg;
       if (errors >= error_limit) finish_test();
     endfunction
 
+    // A figure of the requirements or the specification that a known-issue
+    // listing may name, on one line the runner parses. A missed figure fails
+    // the test as an error does.
+    function void figure(string name, real value, real limit, bit met, string text);
+      string verdict;
+      verdict = "met";
+      if (!met) begin
+        verdict = "missed";
+        figures_missed++;
+      end
+      $display("FIGURE %s value %s limit %s %s: %s", name, figure_number(value),
+               figure_number(limit), verdict, text);
+    endfunction
+
+    function string figure_number(real value);
+      if (value == real'(longint'(value))) return $sformatf("%0d", longint'(value));
+      return $sformatf("%0.3f", value);
+    endfunction
+
     function void finish_test();
       int total;
       total = errors + mem.errors;
-      if (total == 0) begin
+      if (total == 0 && figures_missed == 0) begin
         $display("TEST PASSED %s seed %0d cycles %0d responses %0d", test_name, seed, vif.cycle,
                  rsp_count);
         $finish;
       end else begin
-        $display("TEST FAILED %s seed %0d errors %0d responses %0d", test_name, seed, total,
-                 rsp_count);
+        $display("TEST FAILED %s seed %0d errors %0d figures missed %0d responses %0d", test_name,
+                 seed, total, figures_missed, rsp_count);
         $fatal(1, "test failed");
       end
     endfunction
@@ -967,6 +987,7 @@ package dbl_tb_pkg;
       mem = mem_model;
       errors = 0;
       error_limit = 10;
+      figures_missed = 0;
       next_seq = 1;
       drv_epoch = 0;
       gap_pct = 0;

@@ -507,13 +507,13 @@ task test_v3_tracker_min();
   $display("METRIC v3_tracker_wait_loaded p50 %0d p99 %0d max %0d count %0d",
            percentile(loaded, 50), percentile(loaded, 99), percentile(loaded, 100),
            loaded.size());
-  if (percentile(alone, 100) > AR_AFTER_DECISION)
-    fail($sformatf("read of an idle slice presented its AR %0d cycles after its decision, limit %0d",
-                   percentile(alone, 100), AR_AFTER_DECISION));
-  if (percentile(loaded, 100) > percentile(alone, 100) + V3_WAIT_SLACK)
-    fail($sformatf("partition at its minimum waited %0d cycles for a tracker, %0d alone, bound %0d",
-                   percentile(loaded, 100), percentile(alone, 100),
-                   percentile(alone, 100) + V3_WAIT_SLACK));
+  figure("ar_after_decision", percentile(alone, 100), AR_AFTER_DECISION,
+         percentile(alone, 100) <= AR_AFTER_DECISION,
+         "cycles from the decision to the AR of a read of an idle slice");
+  figure("min_partition_wait", percentile(loaded, 100), percentile(alone, 100) + V3_WAIT_SLACK,
+         percentile(loaded, 100) <= percentile(alone, 100) + V3_WAIT_SLACK,
+         $sformatf("cycles a partition at its minimum waited for a tracker, %0d alone",
+                   percentile(alone, 100)));
   if (trk_port_peak[0] > TRACKERS - V3_MIN)
     fail($sformatf("partition 0 held %0d trackers, %0d are reserved for partition 1",
                    trk_port_peak[0], V3_MIN));

@@ -1143,15 +1143,17 @@ task test_r11_reloc_isolation();
       fail($sformatf("partition %0d: no latencies measured", p));
       continue;
     end
-    if (p99[p] > alone[p] + ISOLATION_SLACK)
-      fail($sformatf("partition %0d p99 hit latency %0d cycles beside conflicting misses, %0d alone",
-                     p, p99[p], alone[p]));
-    if (p99[p] > base[p] + ISOLATION_SLACK)
-      fail($sformatf("partition %0d p99 hit latency %0d cycles beside conflicting misses, %0d with partition 3 idle",
-                     p, p99[p], base[p]));
-    if (p99[p] > still[p] + ISOLATION_SLACK)
-      fail($sformatf("partition %0d p99 hit latency %0d cycles beside relocating misses, %0d with relocation off",
-                     p, p99[p], still[p]));
+    figure($sformatf("p%0d_p99_vs_alone", p), p99[p], alone[p] + ISOLATION_SLACK,
+           p99[p] <= alone[p] + ISOLATION_SLACK,
+           $sformatf("p99 hit latency in cycles beside conflicting misses, %0d alone", alone[p]));
+    figure($sformatf("p%0d_p99_vs_idle", p), p99[p], base[p] + ISOLATION_SLACK,
+           p99[p] <= base[p] + ISOLATION_SLACK,
+           $sformatf("p99 hit latency in cycles beside conflicting misses, %0d with partition 3 idle",
+                     base[p]));
+    figure($sformatf("p%0d_p99_vs_no_reloc", p), p99[p], still[p] + ISOLATION_SLACK,
+           p99[p] <= still[p] + ISOLATION_SLACK,
+           $sformatf("p99 hit latency in cycles beside relocating misses, %0d with relocation off",
+                     still[p]));
   end
 endtask
 

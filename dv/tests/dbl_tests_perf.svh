@@ -166,6 +166,7 @@ task test_dirty_miss_stream();
   rate = steady_rate(first, count);
   limit = dirty_rate_min(mem.wr_latency);
   $display("METRIC dirty_miss_lines_per_cycle %0.3f", rate);
-  if (rate < limit)
-    fail($sformatf("dirty miss stream carried %0.3f lines per cycle, below %0.3f", rate, limit));
+  figure("dirty_miss_rate", rate, limit, rate >= limit,
+         $sformatf("lines per cycle of write misses over dirty lines, write latency %0d",
+                   mem.wr_latency));
 endtask

@@ -283,9 +283,9 @@ function void resv_check_waits(string name, ref_req sent[$], output int waited);
   if (inversion > RESV_HANDOFF_TO_GRANT - 1)
     fail($sformatf("a request decided earlier was granted its replay %0d cycles after a later one",
                    inversion));
-  if (over > 0)
-    fail($sformatf("%0d of %0d waiting requests granted their replay after the bound, worst %0d cycles against %0d",
-                   over, waited, worst, worst_bound));
+  figure("replay_wait_bound", worst, worst_bound, over == 0,
+         $sformatf("cycles from the decision to the replay grant, %0d of %0d waiting requests over the bound",
+                   over, waited));
 endfunction
 
 // Partitions 0 and 1 stream full-line write misses over dirty lines, the

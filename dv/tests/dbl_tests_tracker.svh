@@ -187,7 +187,8 @@ task hit_run(ref_addr_t lines[$], ref_dom_t dom, int count, bit from_accept,
   hit_runs++;
 endtask
 
-function void compare_p99(string name, longint alone[$], longint loaded[$]);
+// The isolation bound is an error, or with as_figure a figure of that name
+function void compare_p99(string name, longint alone[$], longint loaded[$], bit as_figure = 0);
   longint base;
   longint seen;
   base = percentile(alone, 99);
@@ -196,6 +197,9 @@ function void compare_p99(string name, longint alone[$], longint loaded[$]);
   $display("METRIC %s_p99_loaded %0d", name, seen);
   $display("METRIC %s_max_loaded %0d", name, percentile(loaded, 100));
   if (base < 0 || seen < 0) fail($sformatf("%s: no hit latencies measured", name));
+  else if (as_figure)
+    figure({name, "_p99"}, seen, base + ISOLATION_SLACK, seen <= base + ISOLATION_SLACK,
+           $sformatf("p99 hit latency in cycles under load, %0d alone", base));
   else if (seen > base + ISOLATION_SLACK)
     fail($sformatf("%s: p99 hit latency %0d cycles under load, %0d alone", name, seen, base));
 endfunction
@@ -236,7 +240,7 @@ task test_isolation_with_writes();
   hit_run(lines, 8'd1, hits, 0, loaded);
   traffic_stop = 1;
   wait_idle(800000);
-  compare_p99("isolation_writes_hit", alone, loaded);
+  compare_p99("isolation_writes_hit", alone, loaded, 1);
 endtask
 
 // -----------------------------------------------------------------------------
@@ -462,7 +466,7 @@ task test_t4_retry_isolation();
   hit_run(lines, 8'd1, hits, 1, loaded);
   traffic_stop = 1;
   wait_idle(800000);
-  compare_p99("retry_isolation_hit", alone, loaded);
+  compare_p99("retry_isolation_hit", alone, loaded, 1);
 endtask
 
 // -----------------------------------------------------------------------------
@@ -498,9 +502,8 @@ task test_t5_miss_budget();
   tracker_report();
   rate = steady_rate(first, count);
   $display("METRIC clean_victim_miss_lines_per_cycle %0.3f", rate);
-  if (rate < MISS_RATE_MIN)
-    fail($sformatf("clean-victim miss stream carried %0.3f lines per cycle, below %0.3f", rate,
-                   MISS_RATE_MIN));
+  figure("clean_victim_miss_rate", rate, MISS_RATE_MIN, rate >= MISS_RATE_MIN,
+         "lines per cycle of read misses with clean victims");
 endtask
 
 // -----------------------------------------------------------------------------
