@@ -1839,6 +1839,97 @@ localparam ref_dom_t EMPTY_DOM  = 8'd5;
 // Tags of X's sets read back per round
 localparam int EMPTY_REREAD = 8;
 
+// Last decision output of each request, and the last R beat of each line
+longint    empty_dec_at  [longint];
+longint    empty_fill_end[ref_addr_t];
+ref_addr_t empty_ar_addr [int];
+bit        empty_watch_on;
+
+task empty_watch();
+  int id;
+  forever begin
+    @(posedge vif.clk);
+    if (!vif.rst_n) continue;
+    id = int'(vif.dec_id);
+    if (vif.dec_fire && inflight.exists(id) && inflight[id].seq != 0)
+      empty_dec_at[inflight[id].seq] = vif.cycle;
+    id = int'(vif.dcmd_id);
+    if (vif.dcmd_fire && inflight.exists(id) && inflight[id].seq != 0)
+      empty_dec_at[inflight[id].seq] = vif.cycle;
+    if (vif.axi_arvalid && vif.axi_arready) empty_ar_addr[int'(vif.axi_arid)] = vif.axi_araddr[47:6];
+    if (vif.axi_rvalid && vif.axi_rready && vif.axi_rlast && empty_ar_addr.exists(int'(vif.axi_rid)))
+      empty_fill_end[empty_ar_addr[int'(vif.axi_rid)]] = vif.cycle;
+  end
+endtask
+
+task start_empty_watch();
+  if (empty_watch_on) return;
+  empty_watch_on = 1;
+  fork
+    empty_watch();
+  join_none
+endtask
+
+// A request that found no free write-back entry consumes no generator output
+// and is placed when it is decided again after its replay, so the batch is
+// predicted again with each such request at its last decision. A partial
+// Write also replays after its fill, but it was placed at its first decision.
+// By the later decision the fill of an earlier miss may have ended, and its
+// entry is a conflict candidate again.
+function void empty_predict_again(ref_req q[$], int prior, ref_model start,
+                                  ref longint outputs_before[$], ref ref_model snapshots[$]);
+  int order[$];
+  longint key[$];
+  int fetch_entry[$];
+  ref_addr_t fetch_addr[$];
+  longint at;
+  bit waited;
+  bit late;
+  ref_pred p;
+  waited = 0;
+  foreach (q[k]) begin
+    if (!dec_cycle.exists(q[k].seq) || !empty_dec_at.exists(q[k].seq)) begin
+      fail($sformatf("no decision seen: %s", q[k].show()));
+      return;
+    end
+    late = 0;
+    if (replay_cycle.exists(q[k].seq))
+      for (int i = prior; i < dbl_stats_pkg::install_log.size(); i++)
+        if (dbl_stats_pkg::install_log[i].addr == q[k].addr &&
+            dbl_stats_pkg::install_log[i].dom == q[k].dom && install_cycle[i] > replay_cycle[q[k].seq])
+          late = 1;
+    waited |= late;
+    if (late) $display("  placed after its replay: %s", q[k].show());
+    key.push_back(late ? empty_dec_at[q[k].seq] : dec_cycle[q[k].seq]);
+    order.push_back(k);
+  end
+  if (!waited) return;
+  order.sort() with (key[item] * q.size() + item);
+
+  model = new start;
+  foreach (order[i]) begin
+    int k;
+    k = order[i];
+    at = key[k];
+    for (int j = fetch_entry.size() - 1; j >= 0; j--)
+      if (empty_fill_end.exists(fetch_addr[j]) && empty_fill_end[fetch_addr[j]] < at - 1) begin
+        model.hold_entry(fetch_entry[j], 0);
+        fetch_entry.delete(j);
+        fetch_addr.delete(j);
+      end
+    outputs_before[k] = model.gen_count;
+    snapshots[k] = new model;
+    p = model.predict(q[k]);
+    q[k].pred = p;
+    if (p.install && !q[k].full_line()) begin
+      model.hold_entry(p.entry, 1);
+      fetch_entry.push_back(p.entry);
+      fetch_addr.push_back(q[k].addr);
+    end
+  end
+  foreach (fetch_entry[j]) model.hold_entry(fetch_entry[j], 0);
+endfunction
+
 // Line of the domain held outside the two sets and not in the list
 function bit held_line(ref_model m, ref_dom_t dom, int s0, int s1, ref_addr_t avoid[$],
                        output ref_addr_t a);
@@ -2124,6 +2215,7 @@ task test_conflict_empty_partition();
   // Every failing round is reported, up to a few errors each
   error_limit = 40;
   start_choice_watch();
+  start_empty_watch();
   start_install_clock();
   empty_restart();
   rounds = plusarg_int("ROUNDS", 512);
@@ -2166,6 +2258,8 @@ task test_conflict_empty_partition();
     prior = dbl_stats_pkg::install_log.size();
     outputs_before.delete();
     snapshots.delete();
+    empty_dec_at.delete();
+    empty_fill_end.delete();
     start_batch();
     foreach (q[i]) begin
       if ((i == 1 && lag > 0) || (i == 2 && spacing > 0)) begin
@@ -2183,8 +2277,10 @@ task test_conflict_empty_partition();
     end
     if (!q[2].pred.uncached || q[2].pred.outputs != 0)
       fail("model does not serve the empty partition's miss uncached without outputs");
-    finish_batch();
+    wait_idle(40000);
     if (q[0].pred.install) model.hold_entry(q[0].pred.entry, 0);
+    empty_predict_again(q, prior, snapshots[0], outputs_before, snapshots);
+    finish_batch();
     check_batch_installs(prior, q, outputs_before, snapshots);
     check_counters();
     apb_expect(REG_CNT_RELOC_ATTEMPTS, 32'(model.cnt_reloc_attempts));
