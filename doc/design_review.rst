@@ -92,7 +92,7 @@ The table below lists the findings.
      - high
      - A primary read is answered from the read beats, and the read issues as
        soon as older victims are resolved.
-     - ``miss_stream``: 0.38 lines per cycle, listed as a known issue
+     - ``miss_stream`` (full size, seed 1): 0.500 lines per cycle, passes
    * - R11
      - Relocation or a full write-back buffer holds the shared pipeline and
        delays every partition.
@@ -100,14 +100,16 @@ The table below lists the findings.
      - Relocation holds the tag pipeline while it runs. A full write-back
        buffer no longer holds it, because a request that needs an entry
        waits in its miss entry (interface specification, section 8.5).
-     - ``isolation_with_writes`` for the write-back buffer (hit p99 62
-       cycles against 8 alone, listed), ``r11_reloc_isolation`` for
-       relocation
+     - ``isolation_with_writes`` for the write-back buffer (128 KB, seed
+       1: hit p99 62 cycles against 8 alone, listed), ``r11_reloc_isolation``
+       for relocation (128 KB, seed 1: hit p99 48 and 46 cycles against 18
+       and 16 with relocation off, listed)
    * - R12
      - All-dirty misses are limited to about 0.25 lines per cycle.
      - medium
      - The limit is stated.
-     - ``dirty_miss_stream``: 0.17 lines per cycle, listed as a known issue
+     - ``dirty_miss_stream`` (128 KB, seed 1): 0.188 lines per cycle
+       against 0.198, listed as a known issue
    * - R13
      - Four rounds per index stage do not fit the clock.
      - medium
@@ -142,8 +144,8 @@ The table below lists the findings.
      - A request that needs a write-back entry reserves it at its decision
        and waits in its miss entry when none is free, so the decision stage
        is never held (interface specification, section 8.5).
-     - ``isolation_with_writes``: p99 hit latency 62 cycles against 8
-       alone, still listed as a known issue
+     - ``isolation_with_writes`` (128 KB, seed 1): p99 hit latency 62
+       cycles against 8 alone, listed as a known issue
    * - S5
      - A tenant that keeps one hot line busy stops the region walker from
        ever starting.
@@ -219,11 +221,10 @@ The table below lists the findings.
        a freed entry goes to a waiting walker operation first and otherwise
        to the waiting request decided first (interface specification,
        section 8.5).
-     - ``t3_wbb_wait_bound`` (formal size and 128 KB): fails, listed.
-       Every request that waits is granted its replay, but 17 of 298 waits
-       at the formal size exceed the bound of section 8.5 by up to 10
-       cycles, and 118 of 1,484 at 128 KB by up to 25, because an entry is
-       held about ``T_w + 25`` cycles
+     - ``t3_wbb_wait_bound``: every request that waits is granted its
+       replay. At the formal size, seed 2, all 298 waits meet the bound of
+       section 8.5 and the run passes. At 128 KB, seed 1, 11 of 1,484 waits
+       exceed it by up to 2 cycles (455 against 453), listed
    * - T4
      - Requests waiting to retry keep their response room, so a partition
        that sends only hits waits for room held by other partitions.
@@ -231,8 +232,8 @@ The table below lists the findings.
      - Planned with trackers charged at the decision, not built. No request
        retries in this release, and a request waits for a credit in its
        queue without room.
-     - ``t4_retry_isolation``: p99 hit latency 38 cycles against 9 alone, listed
-       as a known issue
+     - ``t4_retry_isolation`` (128 KB, seed 1): p99 hit latency 34 cycles
+       against 10 alone, listed as a known issue
    * - T5
      - At 0.5 misses a cycle each clean-victim miss takes one lookup and one
        maintenance cycle, so the tag pipeline has no spare cycle, and the
@@ -243,8 +244,9 @@ The table below lists the findings.
        retry (section 3). Memory actions start on resolved victims and a
        tracker without waiters retires with its last R beat, and the budget
        is measured in design section 8.
-     - ``t5_miss_budget``: 0.381 lines per cycle, ``miss_stream``: 0.388,
-       both listed as known issues
+     - ``t5_miss_budget`` (128 KB, seed 1): 0.486 lines per cycle, listed
+       as a known issue. ``miss_stream`` (full size, seed 1): 0.500,
+       passes
 
 3. Retry Design Findings
 ========================
@@ -348,14 +350,14 @@ The table below lists the findings.
      - medium
      - Open. Binding the AXI ID at AR issue to one of more tracker records
        than IDs would let the decision come before the free.
-     - ``miss_stream``: listed
+     - ``miss_stream`` (full size, seed 1): 0.500 lines per cycle, passes
    * - U11
      - Every parked miss takes a second lookup, so at 0.5 misses a cycle the
        lookups alone fill the tag pipeline, and blocking the partition
        empties the front end while trackers free.
      - medium
      - Open, with U10.
-     - ``t5_miss_budget``: listed
+     - ``t5_miss_budget`` (128 KB, seed 1): 0.486 lines per cycle, listed
    * - U12
      - A quota or reservation flag that includes the decision of the same
        cycle forms a combinational loop, and a fill error meets a parked
@@ -414,9 +416,12 @@ lists the findings.
      - The minimum and maximum apply at AR issue to trackers with the same
        rule as at admission, and the minimums sum to at most the trackers
        less one (interface specification, section 8.2).
-     - ``v3_tracker_min`` (formal size and 128 KB): the tracker rule holds
-       at every AR, but an idle read presents its AR 5 to 6 cycles after
-       its decision against the two of section 8.2, listed. Formal:
+     - ``v3_tracker_min`` (formal size, seed 1, and 128 KB, seed 2): the
+       tracker rule holds at every AR, but an idle read presents its AR 4
+       cycles after its registered decision output, where the test allows
+       2, listed at both. At the formal size a read of the partition at its
+       minimum waits up to 17 cycles from its decision to its AR, against 4
+       alone and a bound of 12, also listed. Formal:
        ``a_quota_no_starve`` proved by induction on the read issue unit at
        the formal size (``quota_starve``)
    * - V4
@@ -441,9 +446,9 @@ lists the findings.
      - The specification states the all-dirty rate as ``WBB_ENTRIES /
        (T_w + 16)``, 0.198 lines per cycle at a write round trip of 65
        cycles (section 10).
-     - ``dirty_miss_stream``: 0.167 lines per cycle, listed. An entry is
-       held about 96 cycles from its hand-off to its B response, against
-       the 81 of the specification.
+     - ``dirty_miss_stream`` (128 KB, seed 1): 0.188 lines per cycle,
+       listed. An entry is held about 85 cycles from its hand-off to its B
+       response, against the 81 of the specification.
    * - V6
      - The plan said that writes never take a tracker, which contradicts
        the fetch of a partial Write.
