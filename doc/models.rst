@@ -668,16 +668,8 @@ The table below gives the cases.
      - The freed entry goes to the older Read, and under a stream of dirty
        misses the walk never gets one.
 
-Both tests pass at 128 KB on the slice of this release, which still charges
-trackers at admission, and ``a1_tracker_minimum`` passes at full size as
-well. They are to be run again once miss entries are built. The longest AR wait of a read below its partition's minimum was 29
-cycles at 128 KB and 25 at full size, and the walk under a full write-back
-buffer ended after 13,286 cycles at 128 KB. At the formal size
-(two WBB entries) the walk was not done 808 cycles after the removal while the
-write misses ran, and it ended once they stopped, which is the failure of
-case A2. ``a2_walk_wbb_first`` at the formal size is listed in
-``dv/tests/known_issues.list`` until walker operations take freed entries
-first.
+Both tests run in ``make test`` at the builds that ``dv/tests/tests.list``
+gives them, and both pass.
 
 5.5 Cases of the retry model
 ----------------------------

@@ -374,8 +374,10 @@ miss M of partition 0 or 1, either a conflict in the sets of the empty
 partition's line X or an install elsewhere, is followed after 0 to 3 idle
 cycles by a hit or Clean-Invalidate H of the same partition, then after 0 to 3
 idle cycles by the miss X, whose two sets are full, and by a miss of M's
-partition right behind it. M's entry is held for the batch when M reads
-memory. A full-line Write M holds its entry only until its data is written,
+partition right behind it. M's entry is held until its last R beat when M
+reads memory. A request that waits for a write-back entry (interface
+specification, section 8.5) is predicted again, in decision order, when it is
+decided on its replay. A full-line Write M holds its entry only until its data is written,
 which may come before or after the later misses are decided, so a batch is
 not sent when a later prediction changes with that entry held. Batches in
 which a draw could be locked, or a skew choice or way depends on a tag being
