@@ -912,6 +912,9 @@ package dbl_tb_pkg;
     `include "dbl_tests_miss.svh"
     `include "dbl_tests_model.svh"
     `include "dbl_tests_resv.svh"
+    `include "dbl_tests_order.svh"
+    `include "dbl_tests_drain.svh"
+    `include "dbl_tests_stream.svh"
 
     task run_test(string name);
       case (name)
@@ -950,6 +953,9 @@ package dbl_tb_pkg;
           if (!found) run_miss_test(name, found);
           if (!found) run_model_test(name, found);
           if (!found) run_resv_test(name, found);
+          if (!found) run_order_test(name, found);
+          if (!found) run_drain_test(name, found);
+          if (!found) run_stream_test(name, found);
           if (!found) begin
             fail($sformatf("unknown test %s", name));
             finish_test();

@@ -1,0 +1,76 @@
+// =============================================================================
+// dbl_tests_stream.svh
+// Read-miss stream into a sparse tag store
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Settings
+// -----------------------------------------------------------------------------
+
+// Lines read into the partition's one region before the stream, per entry
+localparam int SPARSE_FILL_PER_ENTRY = 4;
+
+localparam int SPARSE_COUNT  = 1600;
+localparam int SPARSE_QUEUED = 16;
+localparam int SPARSE_DOMAINS = 4;
+
+// -----------------------------------------------------------------------------
+// Read misses with one region of clean lines
+// -----------------------------------------------------------------------------
+
+task sparse_reads(int count);
+  for (int i = 0; i < count; i++) begin
+    send(mk(REF_READ, rand_addr(), 8'(1 + $urandom_range(SPARSE_DOMAINS - 1))));
+    while (drv_q.size() > SPARSE_QUEUED) @(posedge vif.clk);
+  end
+endtask
+
+task test_sparse_miss_stream();
+  int first;
+  int count;
+  int fill;
+  real rate;
+  logic [31:0] installs;
+  bring_up();
+  serial_mode = 0;
+  gap_pct = 0;
+  rsp_ready_pct = 100;
+
+  // One region, every entry filled with a clean line
+  set_regions(0, 16'h0001);
+  wait_walk_done();
+  set_memory(60);
+  fill = SPARSE_FILL_PER_ENTRY * (ENTRIES / 16);
+  sparse_reads(fill);
+  wait_idle(400000);
+  apb_read(REG_CNT_INSTALLS, installs);
+  if (installs < fill / 2)
+    fail($sformatf("stimulus: %0d installs from %0d fill reads", installs, fill));
+
+  if (!$value$plusargs("COUNT=%d", count)) count = SPARSE_COUNT;
+  first = done_log.size();
+  fork
+    window_between(first, count);
+  join_none
+  sparse_reads(count);
+  wait_idle(400000);
+  tracker_report();
+  rate = steady_rate(first, count);
+  $display("METRIC sparse_miss_lines_per_cycle %0.3f", rate);
+  if (rate < MISS_RATE_MIN)
+    fail($sformatf({"read-miss stream (interface section 10): %0.3f lines per cycle with one ",
+                    "region of %0d entries holding clean lines, below %0.3f"}, rate,
+                   ENTRIES / 16, MISS_RATE_MIN));
+endtask
+
+// -----------------------------------------------------------------------------
+// Dispatch
+// -----------------------------------------------------------------------------
+
+task automatic run_stream_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "sparse_miss_stream": test_sparse_miss_stream();
+    default:              found = 0;
+  endcase
+endtask
