@@ -451,6 +451,22 @@ package dbl_ref_pkg;
       return -1;
     endfunction
 
+    // Start way of an install, from the index output above the set bits
+    function int start_way(int skew, ref_dom_t dom, ref_addr_t addr);
+      logic [41:0] y;
+      y = perm(key_skew[skew], dom, addr);
+      return int'((longint'(y[REF_SET_W+7:REF_SET_W]) * usable_ways) >> 8);
+    endfunction
+
+    // First invalid usable way at or above the start way, else the lowest one
+    function int install_way(int skew, ref_dom_t dom, ref_addr_t addr);
+      int set;
+      set = set_index(skew, dom, addr);
+      for (int w = start_way(skew, dom, addr); w < usable_ways; w++)
+        if (!tag_valid[skew][set][w]) return w;
+      return lowest_invalid(skew, set);
+    endfunction
+
     // MODE write, effective from the next decision
     function void set_mode(int usable, int attempts, bit skew1);
       usable_ways = usable;
@@ -667,7 +683,7 @@ package dbl_ref_pkg;
         if (c0 > c1) skew = 0;
         else if (c1 > c0) skew = 1;
         else skew = tie_skew1 ? 1 : int'(g[0]);
-        way = lowest_invalid(skew, skew == 0 ? set0 : set1);
+        way = install_way(skew, r.dom, r.addr);
       end
       e = draw_entry(g, bitmap);
       draws = 1;

@@ -86,10 +86,10 @@ function bit choice_stable(ref_model m, ref_dom_t dom, ref_addr_t a, int busy_sk
   return skew_choice(count[0], count[1]) == skew_choice(fewer[0], fewer[1]);
 endfunction
 
-// The tag goes to the lowest invalid way, and a busy way is neither valid nor
-// invalid (section 5.3). In the set the miss chooses, a busy way must not be
-// the lowest invalid way of the serialized model, or the slice takes the next
-// one while the old tag waits for its invalidation.
+// The tag goes to the first invalid way at or above its start way, and a busy
+// way is neither valid nor invalid (section 5.3). In the set the miss chooses,
+// a busy way must not be the install way of the serialized model, or the slice
+// takes another one while the old tag waits for its invalidation.
 function bit way_stable(ref_model m, ref_dom_t dom, ref_addr_t a, int busy_skew[$],
                         int busy_set[$], int busy_way[$]);
   int choice;
@@ -98,7 +98,7 @@ function bit way_stable(ref_model m, ref_dom_t dom, ref_addr_t a, int busy_skew[
   foreach (busy_skew[b])
     if ((choice == busy_skew[b] || choice == 3) &&
         m.set_index(busy_skew[b], dom, a) == busy_set[b] &&
-        m.lowest_invalid(busy_skew[b], busy_set[b]) == busy_way[b])
+        m.install_way(busy_skew[b], dom, a) == busy_way[b])
       return 0;
   return 1;
 endfunction
