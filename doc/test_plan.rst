@@ -236,6 +236,18 @@ cover_draw_wait            Relocation and conflict traffic beside bitmap      5.
                            writes of another partition, data checked
 cover_uncached_wait_err    Uncached write behind a walker write-back whose    3.6, 9
                            write response fails, answered MEM_ERR
+order_hit_before_miss      Read hit behind eight queued partial Writes, then  4.1
+                           another domain's Read miss of its line one cycle
+                           later, 32 times, hit answered first
+order_hit_before_uncached  The same with the later Read served uncached by a  4.1, 3.6
+                           partition without regions
+order_random_fast_memory   Random traffic on 16 lines from six domains with   4.1
+                           memory answering in 1 to 6 cycles, order of
+                           every response
+walk_hot_reader            Region removed while another partition keeps 16    8.4
+                           Reads of a line whose miss entry holds an entry
+                           of the region, pause bound, answer and walk end
+sparse_miss_stream         Read-miss stream into one region of clean lines    10
 =========================  =================================================  ==========
 
 The write-back buffer tests hold write responses in the memory model and
@@ -279,6 +291,23 @@ write latency of 200 cycles. The walk must end within
 region's entries, ``T_r`` the read latency, ``W`` the write round trip plus
 16 cycles (interface section 10) and 4 the walker's pool slots (one at the
 formal size).
+
+``walk_hot_reader`` gives partition 0 region 0 only and partition 1 regions
+8 to 15. Domain 20 (partition 1) reads line X, then domain 10 (partition 0)
+misses on X into region 0 with its read held 200 cycles, and domain 20 keeps
+16 Reads of X outstanding from then on, so they join domain 10's miss entry.
+200 cycles after that read returns, region 0 leaves partition 0 and region 1
+joins it, and domain 10 reads a new line. Its admission must come within the
+pause bound ``D`` of interface section 8.4, computed from the longest round
+trips of the run, plus one round of the arbiter (31 grants at reset
+weights). Its last response beat must follow within the service of one Read
+miss built from interface section 10 and 8.2: the 10 cycles of an unloaded
+hit, the AR within two cycles of the decision, the read round trip and one
+more beat. ``STATUS.WALK_BUSY`` must clear within 20,000 cycles, a limit of the
+test, because the specification bounds only the pause. ``sparse_miss_stream``
+fills one region with four Reads per entry before its stream and counts the
+rate as ``miss_stream`` does, with the first R beat 60 cycles after the AR
+handshake.
 
 ``t3_wbb_wait_bound`` runs with a write latency of 200 cycles. Each address
 carries one request at a time, so a request whose replay is granted has waited
@@ -383,8 +412,8 @@ written invalid, are not sent either. A tag whose entry was
 drawn as a victim, or whose line a Clean-Invalidate of the batch hit, is
 neither valid nor invalid until its invalidation is written (interface
 specification, section 5.3). A later miss of the batch that would take that
-way as its lowest invalid way in the serialized model takes the next invalid
-way in the slice when it is decided first, so its tag lands elsewhere and
+way as its install way in the serialized model takes another invalid way in
+the slice when it is decided first, so its tag lands elsewhere and
 later conflict choices number their candidates differently. After each batch the install commands, memory
 traffic, counters and ``CNT_DOMAIN_CONFLICTS`` of the empty partition's
 domain are checked, and the tags of X's sets are read, followed by conflicts

@@ -7,9 +7,8 @@
 // Settings
 // -----------------------------------------------------------------------------
 
-// Cycles from the region removal within which the removing partition's Read
-// is answered and STATUS.WALK_BUSY clears. The specification bounds only the
-// pause of step 1 of the walk, which is checked on its own.
+// Cycles from the region removal within which STATUS.WALK_BUSY clears. This
+// is a limit of the test, because the specification bounds only the pause.
 localparam int DRAIN_BOUND = 20000;
 
 // Terms of the pause bound: the write round trip is held 16 cycles beyond
@@ -22,6 +21,12 @@ localparam int DRAIN_PIPE        = 32;
 // A request whose partition is no longer paused is granted within one round
 // of the weighted round-robin, every weight at its reset value of one
 localparam int DRAIN_ROUND = PARTITIONS + (PARTITIONS - 1);
+
+// Service of one Read miss once admitted: the unloaded pipeline up to a hit's
+// first beat, the AR within two cycles of the decision, the read round trip
+// and the second response beat
+localparam int DRAIN_PIPELINE        = 10;
+localparam int DRAIN_AR_AFTER_DECIDE = 2;
 
 // Memory answers a few cycles after the AR, except the hot line's first read
 // by the removing partition, which is held back
@@ -90,16 +95,22 @@ task drain_trip_watch();
   end
 endtask
 
+// Read round trip of this run: the memory model presents the first beat one
+// cycle after its latency and the last beat one cycle later
+function longint drain_read_trip();
+  longint read_trip;
+  read_trip = mem.rd_latency + mem.jitter + 2;
+  if (drain_read_trip_max > read_trip) read_trip = drain_read_trip_max;
+  return read_trip;
+endfunction
+
 // Pause bound of interface section 8.4, step 1, from the round trips of this run
 function longint drain_pause_bound();
-  longint read_trip;
   longint write_trip;
-  read_trip = mem.rd_latency + mem.jitter + 1;
-  if (drain_read_trip_max > read_trip) read_trip = drain_read_trip_max;
-  write_trip = mem.wr_latency + mem.jitter + MEM_WRITE_TURN;
+  write_trip = mem.wr_latency + mem.jitter + STREAM_WRITE_TRIP - STREAM_WRITE_LATENCY;
   if (wr_trip_max > write_trip) write_trip = wr_trip_max;
   return WBB_ENTRIES * (write_trip + DRAIN_WRITE_EXTRA) +
-         MISS_ENTRIES * (read_trip + DRAIN_READ_EXTRA) + DRAIN_PIPE;
+         MISS_ENTRIES * (drain_read_trip() + DRAIN_READ_EXTRA) + DRAIN_PIPE;
 endfunction
 
 // -----------------------------------------------------------------------------
@@ -122,6 +133,7 @@ task test_walk_hot_reader();
   longint stopped;
   longint admitted;
   longint pause_bound;
+  longint answer_bound;
   bit walk_busy_seen;
   bring_up();
   serial_mode = 0;
@@ -212,13 +224,15 @@ task test_walk_hot_reader();
     if (admitted < 0 && ry.seq != 0 && adm_cycle.exists(ry.seq)) admitted = adm_cycle[ry.seq];
   end
   pause_bound = drain_pause_bound();
+  answer_bound = pause_bound + DRAIN_ROUND + DRAIN_PIPELINE + DRAIN_AR_AFTER_DECIDE +
+                 drain_read_trip() + 1;
   if (!walk_busy_seen && walk_clear - removed > 8)
     fail("stimulus: STATUS.WALK_BUSY never seen set after the removal");
   $display("line X %011h: AR at %0d, last R beat at %0d, region 0 removed at %0d", x, ar_cycle,
            rlast_cycle, removed);
   $display("%0d Reads of line X sent by domain 20 until %0d", drain_sent, vif.cycle);
-  $display("pause bound %0d cycles, longest read trip %0d, longest write trip %0d", pause_bound,
-           drain_read_trip_max, wr_trip_max);
+  $display("pause bound %0d, answer bound %0d, longest read trip %0d, longest write trip %0d",
+           pause_bound, answer_bound, drain_read_trip_max, wr_trip_max);
   if (admitted < 0 || admitted - removed > pause_bound + DRAIN_ROUND)
     fail($sformatf({"region walk pause (interface section 8.4, step 1): domain 10's Read of ",
                     "another line %s, bound %0d cycles of the pause and %0d of arbitration, ",
@@ -228,13 +242,19 @@ task test_walk_hot_reader();
                                     $sformatf("admitted %0d cycles after the removal",
                                               admitted - removed),
                    pause_bound, DRAIN_ROUND, DRAIN_READERS));
-  if (answered < 0)
-    fail($sformatf({"region walk (interface section 8.4): domain 10's Read of another line ",
-                    "has no response %0d cycles after region 0 was removed while domain 20 ",
-                    "keeps %0d Reads of line X outstanding"}, DRAIN_BOUND, DRAIN_READERS));
+  if (answered < 0 || answered - removed > answer_bound)
+    fail($sformatf({"region walk (interface sections 8.4 and 10): domain 10's Read of another ",
+                    "line %s, bound %0d cycles (the pause bound, one round of the arbiter and ",
+                    "the service of one Read miss), while domain 20 keeps %0d Reads of line X ",
+                    "outstanding"},
+                   (answered < 0) ? $sformatf("has no response %0d cycles after the removal",
+                                              vif.cycle - removed) :
+                                    $sformatf("answered %0d cycles after the removal",
+                                              answered - removed),
+                   answer_bound, DRAIN_READERS));
   if (walk_clear < 0)
-    fail($sformatf({"region walk (interface section 8.4): STATUS.WALK_BUSY still set %0d ",
-                    "cycles after region 0 was removed while domain 20 keeps reading line X"},
+    fail($sformatf({"region walk: STATUS.WALK_BUSY still set %0d cycles (the test's limit) ",
+                    "after region 0 was removed while domain 20 keeps reading line X"},
                    DRAIN_BOUND));
 
   // The reader stops, after which both must end

@@ -33,10 +33,10 @@ localparam int ORDER_RANDOM_COUNT   = 20000;
 // Mix of the random run in percent: partial Writes of one lane keep the data
 // store's command queue busy, Clean-Invalidates remove copies so that Reads
 // keep missing, and a request often follows one of the same line
-localparam int ORDER_PARTIAL_PCT = 45;
+localparam int ORDER_PARTIAL_PCT = 60;
 localparam int ORDER_FULL_PCT    = 5;
-localparam int ORDER_READ_PCT    = 35;
-localparam int ORDER_SAME_PCT    = 30;
+localparam int ORDER_READ_PCT    = 30;
+localparam int ORDER_SAME_PCT    = 40;
 
 localparam logic [15:0] ORDER_CNT_HITS     = 16'h0800;
 localparam logic [15:0] ORDER_CNT_MISSES   = 16'h0804;
@@ -212,6 +212,32 @@ function ref_req order_random_request(ref_addr_t pool[$], ref_addr_t last);
   return mk(REF_CLEAN_INV, a, dom);
 endfunction
 
+// Requests not yet answered, by line address in acceptance order
+ref_req order_open[ref_addr_t][$];
+
+// Stops the run at the first response that leaves before an older request of
+// its line address
+task order_watch();
+  forever begin
+    @(posedge vif.clk);
+    foreach (order_open[a]) begin
+      while (order_open[a].size() > 0 && order_open[a][0].done) void'(order_open[a].pop_front());
+      for (int i = 1; i < order_open[a].size(); i++) begin
+        if (order_open[a][i].done) begin
+          fail($sformatf({"per-address order (interface section 4.1): line %011h, request %0d ",
+                          "(domain %0d, op %0d) accepted at %0d answered at %0d, while request ",
+                          "%0d (domain %0d, op %0d) accepted at %0d is not answered"},
+                         a, order_open[a][i].seq, order_open[a][i].dom, order_open[a][i].op,
+                         order_open[a][i].accept_cycle, order_open[a][i].done_cycle,
+                         order_open[a][0].seq, order_open[a][0].dom, order_open[a][0].op,
+                         order_open[a][0].accept_cycle));
+          finish_test();
+        end
+      end
+    end
+  end
+endtask
+
 task test_order_random_fast_memory();
   ref_addr_t pool[$];
   ref_req sent[$];
@@ -229,13 +255,14 @@ task test_order_random_fast_memory();
   mem.jitter = ORDER_RANDOM_JITTER;
   if (!$value$plusargs("COUNT=%d", count)) count = ORDER_RANDOM_COUNT;
   build_pool(pool, ORDER_RANDOM_LINES);
+  fork
+    order_watch();
+  join_none
 
-  // The scoreboard checks each response as it leaves; the count of every
-  // broken pair is given at the end
-  error_limit = 200;
   for (int i = 0; i < count; i++) begin
     r = order_random_request(pool, (i == 0) ? pool[0] : sent[$].addr);
     sent.push_back(r);
+    order_open[r.addr].push_back(r);
     send(r);
     while (drv_q.size() > 8) @(posedge vif.clk);
   end

@@ -92,6 +92,14 @@ endtask
 // Port rate at 150 ns, one response beat a cycle
 localparam real MISS_RATE_MIN = 0.5;
 
+// Memory of the stream figures: the first R beat 60 cycles after the AR
+// handshake and the B handshake 65 cycles after the AW handshake. The memory
+// model presents a beat one cycle after its read latency has run out, and the
+// slice's W beats and the B turn add seven cycles to its write latency.
+localparam int STREAM_READ_LATENCY  = 59;
+localparam int STREAM_WRITE_LATENCY = 58;
+localparam int STREAM_WRITE_TRIP    = 65;
+
 // The memory model answers an AW with B five cycles after its write latency
 // (two W beats, then B valid and its handshake). With the buffer full an
 // entry is held 16 cycles beyond the write round trip, from the hand-off at
@@ -99,17 +107,13 @@ localparam real MISS_RATE_MIN = 0.5;
 localparam int MEM_WRITE_TURN = 5;
 localparam int WBB_HOLD_EXTRA = 16;
 
-function real dirty_rate_min(int write_latency);
-  return real'(WBB_ENTRIES) / real'(write_latency + MEM_WRITE_TURN + WBB_HOLD_EXTRA);
-endfunction
-
 task test_miss_stream();
   int first;
   int count;
   real rate;
   bring_up();
   serial_mode = 0;
-  set_memory(60);
+  set_memory(STREAM_READ_LATENCY);
   gap_pct = 0;
   rsp_ready_pct = 100;
   if (!$value$plusargs("COUNT=%d", count)) count = 2000;
@@ -140,7 +144,8 @@ task test_dirty_miss_stream();
   bring_up();
   serial_mode = 0;
   set_regions(0, 16'h000F);
-  set_memory(60);
+  set_memory(STREAM_READ_LATENCY);
+  mem.wr_latency = STREAM_WRITE_LATENCY;
   gap_pct = 0;
   rsp_ready_pct = 100;
 
@@ -164,9 +169,13 @@ task test_dirty_miss_stream();
   wait_idle(400000);
   tracker_report();
   rate = steady_rate(first, count);
-  limit = dirty_rate_min(mem.wr_latency);
+  // Longer round trips are W beats that the slice presents late
+  if (wr_trip_min != STREAM_WRITE_TRIP)
+    fail($sformatf("stimulus: shortest write round trip %0d cycles, expected %0d", wr_trip_min,
+                   STREAM_WRITE_TRIP));
+  limit = real'(WBB_ENTRIES) / real'(STREAM_WRITE_TRIP + WBB_HOLD_EXTRA);
   $display("METRIC dirty_miss_lines_per_cycle %0.3f", rate);
   figure("dirty_miss_rate", rate, limit, rate >= limit,
-         $sformatf("lines per cycle of write misses over dirty lines, write latency %0d",
-                   mem.wr_latency));
+         $sformatf("lines per cycle of write misses over dirty lines, write round trip %0d",
+                   STREAM_WRITE_TRIP));
 endtask

@@ -10,8 +10,8 @@
 // Lines read into the partition's one region before the stream, per entry
 localparam int SPARSE_FILL_PER_ENTRY = 4;
 
-localparam int SPARSE_COUNT  = 1600;
-localparam int SPARSE_QUEUED = 16;
+localparam int SPARSE_COUNT   = 1600;
+localparam int SPARSE_QUEUED  = 16;
 localparam int SPARSE_DOMAINS = 4;
 
 // -----------------------------------------------------------------------------
@@ -39,7 +39,7 @@ task test_sparse_miss_stream();
   // One region, every entry filled with a clean line
   set_regions(0, 16'h0001);
   wait_walk_done();
-  set_memory(60);
+  set_memory(STREAM_READ_LATENCY);
   fill = SPARSE_FILL_PER_ENTRY * (ENTRIES / 16);
   sparse_reads(fill);
   wait_idle(400000);
@@ -56,11 +56,9 @@ task test_sparse_miss_stream();
   wait_idle(400000);
   tracker_report();
   rate = steady_rate(first, count);
-  $display("METRIC sparse_miss_lines_per_cycle %0.3f", rate);
-  if (rate < MISS_RATE_MIN)
-    fail($sformatf({"read-miss stream (interface section 10): %0.3f lines per cycle with one ",
-                    "region of %0d entries holding clean lines, below %0.3f"}, rate,
-                   ENTRIES / 16, MISS_RATE_MIN));
+  figure("sparse_miss_rate", rate, MISS_RATE_MIN, rate >= MISS_RATE_MIN,
+         $sformatf({"lines per cycle of Read misses into one region of %0d entries holding ",
+                    "clean lines (interface section 10)"}, ENTRIES / 16));
 endtask
 
 // -----------------------------------------------------------------------------

@@ -480,7 +480,7 @@ task test_t5_miss_budget();
   bring_up();
   serial_mode = 0;
   set_regions(0, 16'h000F);
-  set_memory(60);
+  set_memory(STREAM_READ_LATENCY);
 
   // Clean lines in every entry, so each miss evicts
   for (int i = 0; i < 4 * 4 * (ENTRIES / 16); i++) begin
