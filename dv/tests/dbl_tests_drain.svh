@@ -11,9 +11,11 @@
 // is a limit of the test, because the specification bounds only the pause.
 localparam int DRAIN_BOUND = 20000;
 
-// Terms of the pause bound: the write round trip is held 16 cycles beyond
-// T_w, a read takes up to two cycles to present its AR, and 32 cycles cover
-// the pipeline
+// Terms of the pause bound: the install's read may wait for the write-backs
+// in the buffer and one for every other domain's copy of the line, each
+// holding its entry 16 cycles beyond T_w, a read takes up to two cycles to
+// present its AR, and 32 cycles cover the pipeline
+localparam int DRAIN_COPIES      = (DOMAINS - 1 < ENTRIES) ? DOMAINS - 1 : ENTRIES;
 localparam int DRAIN_WRITE_EXTRA = 16;
 localparam int DRAIN_READ_EXTRA  = 2;
 localparam int DRAIN_PIPE        = 32;
@@ -109,7 +111,7 @@ function longint drain_pause_bound();
   longint write_trip;
   write_trip = mem.wr_latency + mem.jitter + STREAM_WRITE_TRIP - STREAM_WRITE_LATENCY;
   if (wr_trip_max > write_trip) write_trip = wr_trip_max;
-  return WBB_ENTRIES * (write_trip + DRAIN_WRITE_EXTRA) +
+  return (WBB_ENTRIES + DRAIN_COPIES) * (write_trip + DRAIN_WRITE_EXTRA) +
          MISS_ENTRIES * (drain_read_trip() + DRAIN_READ_EXTRA) + DRAIN_PIPE;
 endfunction
 
