@@ -43,6 +43,10 @@ module dbl_data
     output logic o_mark_valid,
     output seq_t o_mark_seq,
 
+    // Answer counts for the read order
+    output rsp_cnt_t o_rsp_queued,
+    output rsp_cnt_t o_rsp_placed,
+
     // Slots of internal operations
     input logic [POOL_SLOTS-1:0] i_slot_internal,
 
@@ -70,6 +74,8 @@ module dbl_data
   localparam int unsigned STAGE_CNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int unsigned CMDQ_CNT_W = $clog2(CMDQ_DEPTH + 1);
   localparam int unsigned HOLD_W = 1 + BEAT_W;
+  localparam int unsigned PORTS = 3;
+  localparam int unsigned ANSWER_SPAN = PORTS + CMDQ_DEPTH + STAGE_DEPTH;
 
   typedef beat_t [LINE_BEATS-1:0] line_t;
   typedef logic [BANK_W-1:0] bank_t;
@@ -102,14 +108,18 @@ module dbl_data
   // decision command that was waiting before the tracker command arrived
   // goes first. Responses of one address then leave in request order. The
   // same rule against the install engine keeps a hit that was decided before
-  // an install from reading or writing the entry after the install does.
+  // an install from reading or writing the entry after the install does. A
+  // waiting tracker command also goes before a later install command, so
+  // the answer counts below see every port in arrival order.
   logic                   dec_older_r;
   logic                   dec_before_rep_r;
+  logic                   trk_before_rep_r;
   logic                   dec_first;
   logic                   rep_first;
 
   assign dec_first = i_dec_valid && dec_older_r;
-  assign rep_first = i_rep_valid && !(i_dec_valid && dec_before_rep_r);
+  assign rep_first = i_rep_valid && !(i_dec_valid && dec_before_rep_r)
+                  && !(i_trk_valid && trk_before_rep_r);
 
   always_comb begin
     in_valid = i_rep_valid || i_trk_valid || i_dec_valid;
@@ -130,10 +140,13 @@ module dbl_data
     if (!i_rst_n) begin
       dec_older_r      <= 1'b0;
       dec_before_rep_r <= 1'b0;
+      trk_before_rep_r <= 1'b0;
     end else begin
       dec_older_r <= i_dec_valid && !o_dec_ready && (dec_older_r || !i_trk_valid || o_trk_ready);
       dec_before_rep_r <= i_dec_valid && !o_dec_ready
                        && (dec_before_rep_r || !i_rep_valid || o_rep_ready);
+      trk_before_rep_r <= i_trk_valid && !o_trk_ready
+                       && (trk_before_rep_r || !i_rep_valid || o_rep_ready);
     end
   end
 
@@ -156,6 +169,45 @@ module dbl_data
       .o_empty(q_empty),
       .o_count(q_count)
   );
+
+  // ---------------------------------------------------------------------------
+  // Answer counts
+  // ---------------------------------------------------------------------------
+
+  // A command on a port is taken before any command that arrives after it,
+  // so the answers taken so far plus those presented now are the first ones
+  // in command order. A read answered from memory waits for that many to be
+  // placed. Internal answers are never placed and are not counted.
+  function automatic logic answers(input dcmd_kind_e kind, input logic respond,
+                                   input logic internal);
+    return ((kind == DC_READ) || (kind == DC_RESPOND) || ((kind == DC_WRITE) && respond))
+        && !internal;
+  endfunction
+
+  rsp_cnt_t             answer_taken_r;
+  rsp_cnt_t             answer_queued_r;
+  logic     [PORTS-1:0] answer_presented;
+  logic                 answer_take;
+
+  assign answer_presented = {
+    i_rep_valid && answers(i_rep_cmd.kind, i_rep_cmd.respond, i_slot_internal[i_rep_cmd.slot]),
+    i_trk_valid && answers(i_trk_cmd.kind, i_trk_cmd.respond, i_slot_internal[i_trk_cmd.slot]),
+    i_dec_valid && answers(i_dec_cmd.kind, i_dec_cmd.respond, i_slot_internal[i_dec_cmd.slot])
+  };
+  assign answer_take = |(answer_presented & {o_rep_ready, o_trk_ready, o_dec_ready});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answer_taken_r  <= '0;
+      answer_queued_r <= '0;
+    end else begin
+      answer_taken_r  <= answer_taken_r + rsp_cnt_t'(answer_take);
+      answer_queued_r <= answer_taken_r + rsp_cnt_t'(answer_presented[0])
+                       + rsp_cnt_t'(answer_presented[1]) + rsp_cnt_t'(answer_presented[2]);
+    end
+  end
+
+  assign o_rsp_queued = answer_queued_r;
 
   // ---------------------------------------------------------------------------
   // Pipeline registers
@@ -519,6 +571,7 @@ module dbl_data
       .i_cmd_two       (cmd_rsp_two),
       .i_cmd_data      (cmd_rsp_data),
       .o_cmd_count     (stage_count),
+      .o_cmd_placed    (o_rsp_placed),
       .i_fwd_valid     (fwd1_valid_r),
       .i_fwd_id        (fwd1_id_r),
       .i_fwd_status    (fwd_status),
@@ -625,6 +678,12 @@ module dbl_data
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     (in_take && in_entry |-> (in_fill_hit == '0)) and (head_entry |-> (head_fill_hit == '0))
+  );
+
+  a_answer_span :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (answer_queued_r - o_rsp_placed) <= rsp_cnt_t'(ANSWER_SPAN)
   );
 
   a_cmdq_overflow :

@@ -20,6 +20,7 @@ module dbl_data_rsp
     input  logic                      i_cmd_two,
     input  beat_t   [ LINE_BEATS-1:0] i_cmd_data,
     output logic    [STAGE_CNT_W-1:0] o_cmd_count,
+    output rsp_cnt_t                  o_cmd_placed,
 
     // Forwarded memory responses
     input logic                     i_fwd_valid,
@@ -181,6 +182,26 @@ module dbl_data_rsp
   assign ram_empty   = (buf_count_r == '0) && !rd_pending_r;
   assign to_out      = place_valid && out_free && pf_empty && ram_empty;
   assign to_prefetch = place_valid && !to_out && ram_empty && !pf_full;
+
+  // Placed answers
+  //
+  // Command records are placed in command order, so this count tells a read
+  // answered from memory when the answers ahead of it are in the buffer.
+  // Dropped internal records are not counted.
+  rsp_cnt_t cmd_placed_r;
+  logic     cmd_place;
+
+  assign cmd_place = stage_pop || (cmd_valid && cmd_placed);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_placed_r <= '0;
+    end else if (cmd_place) begin
+      cmd_placed_r <= cmd_placed_r + 1'b1;
+    end
+  end
+
+  assign o_cmd_placed = cmd_placed_r;
 
   // ---------------------------------------------------------------------------
   // Buffer RAM

@@ -73,6 +73,7 @@ package dbl_pkg;
   localparam int unsigned BANK_W      = $clog2(BANKS);
   localparam int unsigned ROOM_W      = $clog2(RSP_ROOM + 1);
   localparam int unsigned SEQ_W       = 8;
+  localparam int unsigned RSP_CNT_W   = 5;
   localparam int unsigned WAYCNT_W    = $clog2(WAYS + 1);
 
   // AXI4 master
@@ -108,6 +109,7 @@ package dbl_pkg;
   typedef logic [WBB_W-1:0]      wbb_t;
   typedef logic [SLOT_W-1:0]     slot_t;
   typedef logic [SEQ_W-1:0]      seq_t;
+  typedef logic [RSP_CNT_W-1:0]  rsp_cnt_t;
   typedef logic [WAYCNT_W-1:0]   waycnt_t;
 
   // ---------------------------------------------------------------------------

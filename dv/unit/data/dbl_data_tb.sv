@@ -68,6 +68,8 @@ module dbl_data_tb;
   wbb_wr_t                    wbb_wr;
   logic                       mark_valid;
   seq_t                       mark_seq;
+  rsp_cnt_t                   rsp_queued;
+  rsp_cnt_t                   rsp_placed;
   logic                       rsp_valid;
   logic                       rsp_ready;
   id_t                        rsp_id;
@@ -100,6 +102,8 @@ module dbl_data_tb;
       .o_wbb_wr        (wbb_wr),
       .o_mark_valid    (mark_valid),
       .o_mark_seq      (mark_seq),
+      .o_rsp_queued    (rsp_queued),
+      .o_rsp_placed    (rsp_placed),
       .o_rsp_valid     (rsp_valid),
       .i_rsp_ready     (rsp_ready),
       .o_rsp_id        (rsp_id),
@@ -148,6 +152,7 @@ module dbl_data_tb;
   longint                  cycle;
   int                      errors;
   int                      cmd_index;
+  int                      answers_taken;
   int                      completed;
   int                      room;
   int                      next_id;
@@ -303,6 +308,8 @@ module dbl_data_tb;
     wbb_wr_t beat;
     line_bits_t merged;
     counts[cmd.kind]++;
+    if ((cmd.kind == DC_READ) || (cmd.kind == DC_RESPOND) || ((cmd.kind == DC_WRITE) && cmd.respond))
+      answers_taken++;
     if (uses_entry(cmd.kind)) begin
       presented[cmd.fptr]--;
       last_index[cmd.fptr] = cmd_index;
@@ -498,6 +505,7 @@ module dbl_data_tb;
       dec_seen = dec_valid && !dec_ready;
       if (rep_valid && rep_ready) begin
         if (dec_valid && dec_start < rep_start) fail("install port taken over an older decision");
+        if (trk_valid && trk_start < rep_start) fail("install port taken over an older tracker command");
         accept(rep_cmd);
         taken++;
       end
@@ -780,6 +788,7 @@ module dbl_data_tb;
     next_id     = 0;
     next_fwd_id = 0;
     next_seq    = '0;
+    answers_taken = 0;
     phase       = PH_PRELOAD;
     preload_pos = 0;
     fill_beats  = 0;
@@ -828,6 +837,9 @@ module dbl_data_tb;
     if (dec_overtakes == 0) fail("no decision command was older than a waiting tracker command");
     if (rep_overtaken == 0) fail("no command was older than a waiting install command");
     if (!quiet()) fail("work left over at the end");
+    if ((rsp_queued != rsp_cnt_t'(answers_taken)) || (rsp_placed != rsp_cnt_t'(answers_taken)))
+      fail($sformatf("answer counts %0d queued, %0d placed at the end, %0d answers taken modulo %0d",
+                     rsp_queued, rsp_placed, answers_taken % (1 << RSP_CNT_W), 1 << RSP_CNT_W));
     if (room != RSP_ROOM) fail($sformatf("response room %0d at the end", room));
     if (errors == 0) begin
       $display("PASS data_unit");
