@@ -55,6 +55,10 @@ module dbl_mshr
   input  logic                             i_resolved_valid,
   input  seq_t                             i_resolved_seq,
 
+  // Answer counts of the data store
+  input  rsp_cnt_t                         i_rsp_queued,
+  input  rsp_cnt_t                         i_rsp_placed,
+
   // Entry release
   output logic                             o_rel_valid,
   input  logic                             i_rel_ready,
@@ -311,6 +315,8 @@ module dbl_mshr
       .i_mark_seq       (i_mark_seq),
       .i_resolved_valid (i_resolved_valid),
       .i_resolved_seq   (i_resolved_seq),
+      .i_rsp_queued     (i_rsp_queued),
+      .i_rsp_placed     (i_rsp_placed),
       .o_rel_valid      (o_rel_valid),
       .i_rel_ready      (i_rel_ready),
       .o_rel_fptr       (o_rel_fptr),

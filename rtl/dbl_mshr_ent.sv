@@ -46,6 +46,10 @@ module dbl_mshr_ent
   input  logic                             i_resolved_valid,
   input  seq_t                             i_resolved_seq,
 
+  // Answer counts of the data store
+  input  rsp_cnt_t                         i_rsp_queued,
+  input  rsp_cnt_t                         i_rsp_placed,
+
   // Entry release
   output logic                             o_rel_valid,
   input  logic                             i_rel_ready,
@@ -279,10 +283,16 @@ module dbl_mshr_ent
   logic  [MISS_ENTRIES-1:0]    wbb_clear;
   logic  [MISS_ENTRIES-1:0]    wbb_err;
   logic  [MISS_ENTRIES-1:0]    reading;
+  logic  [MISS_ENTRIES-1:0]    ordered;
+  logic  [MISS_ENTRIES-1:0]    read_resolved;
 
+  // A Read answered from memory bypasses the data store's command order, so
+  // its read also waits until the answers of older decisions are placed
   always_comb begin
     for (int t = 0; t < MISS_ENTRIES; t++) begin
-      reading[t] = active_r[t] && ((phase_r[t] == P_AR) || (phase_r[t] == P_RDATA));
+      reading[t]       = active_r[t] && ((phase_r[t] == P_AR) || (phase_r[t] == P_RDATA));
+      read_resolved[t] = resolved[t]
+                      && (ordered[t] || !((kind_r[t] == K_READ_FILL) || (kind_r[t] == K_READ_UNC)));
     end
   end
 
@@ -299,6 +309,8 @@ module dbl_mshr_ent
       .i_mark_seq       (i_mark_seq),
       .i_resolved_valid (i_resolved_valid),
       .i_resolved_seq   (i_resolved_seq),
+      .i_rsp_queued     (i_rsp_queued),
+      .i_rsp_placed     (i_rsp_placed),
       .i_wbb_busy       (i_wbb_busy),
       .i_wbb_addr       (i_wbb_addr),
       .i_wbb_new_valid  (i_wbb_new_valid && !i_wbb_new_owned),
@@ -311,6 +323,7 @@ module dbl_mshr_ent
       .o_resolved       (resolved),
       .o_wbb_clear      (wbb_clear),
       .o_wbb_err        (wbb_err),
+      .o_ordered        (ordered),
       .o_wbb_hold       (o_wbb_hold)
   );
 
@@ -342,7 +355,7 @@ module dbl_mshr_ent
       read_go[t]    = active_r[t] && (phase_r[t] == P_WAIT) && !dec_primary[t]
                    && ((kind_r[t] == K_READ_FILL) || (kind_r[t] == K_READ_UNC)
                     || (kind_r[t] == K_WR_PART))
-                   && resolved[t] && wbb_clear[t] && !victim_wait_r[t] && !wait_err_r[t];
+                   && read_resolved[t] && wbb_clear[t] && !victim_wait_r[t] && !wait_err_r[t];
       ar_req[t]     = (active_r[t] && (phase_r[t] == P_AR)) || read_go[t];
       rdata[t]      = active_r[t] && (phase_r[t] == P_RDATA);
       cmd_req[t]    = active_r[t] && ((phase_r[t] == P_RSP) || (phase_r[t] == P_TOWB));
@@ -500,7 +513,7 @@ module dbl_mshr_ent
       .i_handoff_ent     (i_handoff_ent),
       .o_resv_drop       (o_resv_drop),
       .i_marked          (marked),
-      .i_resolved        (resolved),
+      .i_resolved        (read_resolved),
       .i_wbb_clear       (wbb_clear),
       .i_wbb_err         (wbb_err),
       .i_wbb_busy        (i_wbb_busy),
@@ -667,6 +680,38 @@ module dbl_mshr_ent
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) |-> ($past(waiting & resolved) & ~resolved) == '0)
   else $error("dbl_mshr_ent: a waiting entry lost its resolution");
+
+  a_wait_ordered_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) |-> ($past(waiting & ordered) & ~ordered) == '0)
+  else $error("dbl_mshr_ent: a waiting entry lost its answer order");
+
+  // Older answers are placed by the 41st cycle after the decision, leaving
+  // out cycles with an R beat, each of which can hold a bank
+  localparam int unsigned ORDER_WAIT_MAX = 39;
+
+  int unsigned             order_wait_r [MISS_ENTRIES];
+  logic [MISS_ENTRIES-1:0] order_late;
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      if (!i_rst_n || dec_alloc[t] || dec_primary[t] || ordered[t]) begin
+        order_wait_r[t] <= 0;
+      end else if (!r_take) begin
+        order_wait_r[t] <= order_wait_r[t] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      order_late[t] = order_wait_r[t] > ORDER_WAIT_MAX;
+    end
+  end
+
+  a_order_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_late == '0)
+  else $error("dbl_mshr_ent: a read waited over %0d cycles for older answers", ORDER_WAIT_MAX);
 
   // Owned entries are left out of the address dependencies, which holds only
   // while an owned entry has its owner's address

@@ -23,6 +23,10 @@ module dbl_mshr_wait
     input logic i_resolved_valid,
     input seq_t i_resolved_seq,
 
+    // Answer counts of the data store
+    input rsp_cnt_t i_rsp_queued,
+    input rsp_cnt_t i_rsp_placed,
+
     // Write-back buffer state
     input logic  [WBB_ENTRIES-1:0] i_wbb_busy,
     input addr_t [WBB_ENTRIES-1:0] i_wbb_addr,
@@ -38,6 +42,7 @@ module dbl_mshr_wait
     output logic [MISS_ENTRIES-1:0] o_resolved,
     output logic [MISS_ENTRIES-1:0] o_wbb_clear,
     output logic [MISS_ENTRIES-1:0] o_wbb_err,
+    output logic [MISS_ENTRIES-1:0] o_ordered,
 
     // Write-back buffer entries held behind reads
     output logic [WBB_ENTRIES-1:0] o_wbb_hold
@@ -125,6 +130,36 @@ module dbl_mshr_wait
       end else begin
         resolved_early_nxt[t] = o_resolved[t];
         resolved_next_nxt[t]  = !next_gap[t][SEQ_W-1];
+      end
+    end
+  end
+
+  // Answers of older decisions
+  //
+  // An entry samples the data store's queued answers at its decision and is
+  // ordered once as many have been placed. The flag is kept, because the
+  // placed count runs on past the sample while the entry waits.
+  rsp_cnt_t [MISS_ENTRIES-1:0] answer_mark_r;
+  logic     [MISS_ENTRIES-1:0] ordered_r;
+  rsp_cnt_t                    answer_gap    [MISS_ENTRIES];
+
+  always_comb begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      answer_gap[t] = i_rsp_placed - answer_mark_r[t];
+      o_ordered[t]  = ordered_r[t] || !answer_gap[t][RSP_CNT_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ordered_r     <= '1;
+      answer_mark_r <= '0;
+    end else begin
+      ordered_r <= o_ordered & ~i_dec_new;
+      for (int t = 0; t < MISS_ENTRIES; t++) begin
+        if (i_dec_new[t]) begin
+          answer_mark_r[t] <= i_rsp_queued;
+        end
       end
     end
   end

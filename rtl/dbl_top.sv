@@ -224,6 +224,8 @@ module dbl_top
   rbeat_t                           rbeat;
   logic                             mark_valid;
   seq_t                             mark_seq;
+  rsp_cnt_t                         rsp_queued;
+  rsp_cnt_t                         rsp_placed;
   logic                             resolved_valid;
   seq_t                             resolved_seq;
   logic                             pool_rd_en;
@@ -570,6 +572,8 @@ module dbl_top
     .i_mark_seq        (mark_seq),
     .i_resolved_valid  (resolved_valid),
     .i_resolved_seq    (resolved_seq),
+    .i_rsp_queued      (rsp_queued),
+    .i_rsp_placed      (rsp_placed),
     .o_rel_valid       (rel_valid),
     .i_rel_ready       (rel_ready),
     .o_rel_fptr        (rel_fptr),
@@ -655,6 +659,8 @@ module dbl_top
     .o_wbb_wr         (wbb_wr),
     .o_mark_valid     (mark_valid),
     .o_mark_seq       (mark_seq),
+    .o_rsp_queued     (rsp_queued),
+    .o_rsp_placed     (rsp_placed),
     .o_rsp_valid      (o_rsp_valid),
     .i_rsp_ready      (i_rsp_ready),
     .o_rsp_id         (o_rsp_id),

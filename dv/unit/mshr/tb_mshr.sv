@@ -148,6 +148,8 @@ module tb_mshr;
   logic                       bready;
   logic [AXI_ID_W-1:0]        bid;
   logic [1:0]                 bresp;
+  rsp_cnt_t                   rsp_queued;
+  rsp_cnt_t                   rsp_placed;
   logic                       arvalid;
   logic                       arready;
   logic [AXI_ID_W-1:0]        arid;
@@ -200,6 +202,8 @@ module tb_mshr;
       .i_mark_seq        (mark_seq),
       .i_resolved_valid  (resolved_valid),
       .i_resolved_seq    (resolved_seq),
+      .i_rsp_queued      (rsp_queued),
+      .i_rsp_placed      (rsp_placed),
       .o_rel_valid       (rel_valid),
       .i_rel_ready       (rel_ready),
       .o_rel_fptr        (rel_fptr),
@@ -1248,6 +1252,8 @@ module tb_mshr;
     wq_pct          = 80;
     waits           = 0;
     slot_internal   = '0;
+    rsp_queued      = '0;
+    rsp_placed      = '0;
   endtask
 
   task automatic do_reset();
@@ -1517,6 +1523,33 @@ module tb_mshr;
     $display("reservation: %0d waits", waits);
   endtask
 
+  // A read answered from memory waits until the answers counted at its
+  // decision are placed, and a partial write's read does not
+  task automatic test_answer_order();
+    start_test(100, 2, 20, 20);
+    rsp_queued = rsp_cnt_t'(3);
+    issue(OP_READ, 42'hA00, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    wait_cycles(12);
+    if (ar_count != 0) begin
+      fail("answer order: read address before the older answers were placed");
+    end
+    issue(OP_WRITE, 42'hA10, 8'd0, 1'b0, RSP_OKAY, 1'b1);
+    wait_cycles(14);
+    if (ar_count != 1) begin
+      fail($sformatf("answer order: %0d read addresses with a partial write waiting", ar_count));
+    end
+    rsp_placed = rsp_cnt_t'(2);
+    wait_cycles(6);
+    if (ar_count != 1) begin
+      fail("answer order: read address with one older answer not placed");
+    end
+    rsp_placed = rsp_cnt_t'(3);
+    drain("answer order");
+    if (ar_count != 2) begin
+      fail($sformatf("answer order: %0d read addresses, expected 2", ar_count));
+    end
+  endtask
+
   // Random traffic over a few addresses and two domains
   task automatic test_random(input int count, input int pct);
     op_e   op;
@@ -1556,6 +1589,7 @@ module tb_mshr;
     test_uncached();
     test_errors();
     test_resv();
+    test_answer_order();
     test_random(600, 100);
     test_random(600, 60);
 
