@@ -685,6 +685,17 @@ beats of a forwarded response are in the response buffer no more than two
 cycles after the second is taken. ``o_rbeat_ready`` depends only on the data
 RAMs.
 
+Two 5-bit counts keep forwarded responses behind the command results of
+older decisions. ``o_rsp_queued`` is registered every cycle as the number of
+answer commands taken so far (``DC_READ``, ``DC_RESPOND``, and ``DC_WRITE``
+with ``respond``) plus those presented on the three ports in that cycle.
+Because every presented command is taken before any later arrival, these are
+the first answers in command order. ``o_rsp_placed`` counts the answer
+records placed in the response buffer, which follow the same order. Records
+of internal slots are counted in neither. The difference is at most 11
+(three ports, four queued, four in the stages and the staging queue), which
+``a_answer_span`` checks.
+
 A tracker without waiters releases its entry in the cycle after its last beat
 is taken (section 7.4), and a new install may draw the entry from then on. The
 data store must therefore write a fill before any later ``DC_VICTIM``,
@@ -794,6 +805,19 @@ the WBB entry of its own dirty victim holds the victim's data, because the
 fill is written as it arrives and ``o_axi_rready`` must not wait for the data
 store's commands.
 
+An installing or uncached Read is answered by forwarding its R beats, which
+bypass the data store's command order. It samples ``i_rsp_queued`` when its
+decision arrives and reads only once ``i_rsp_placed`` has reached that
+sample, so every answer of an older decision, and every answer a miss entry
+gave before it, is in the response buffer ahead of its record. The sample
+and the compare are in ``dbl_mshr_wait``, and the entry keeps the result once
+it is set (``a_wait_ordered_kept``), because the placed count runs on while
+it waits. With no older answer pending the compare is met in the first cycle
+and the AR timing below is unchanged. ``a_order_wait`` checks that the wait
+ends within 41 cycles of the decision, not counting cycles with an R beat.
+Partial Writes do not wait, because their own replay answers them through
+the command order.
+
 The entry's own install is included because its victim can be another
 domain's dirty copy of the same line. Once that victim is resolved its
 address is in the WBB, and the read is issued after the write-back.
@@ -899,8 +923,9 @@ A retiring entry pulses ``o_ent_free_valid`` in the next cycle with the
 partition it was charged to. At most one entry retires in a cycle. A read
 retiring with its last beat goes first, and the other candidates wait.
 
-On a read error the entry asks for a release of its data entry, answers the
-primary MEM_ERR through ``rbeat`` forwarding, and replays its waiters with
+On a read error the entry asks for a release of its data entry, answers a
+Read primary MEM_ERR through ``rbeat`` forwarding, and replays its waiters
+with ``err``. A partial-write primary replays its own slot first, with
 ``err``. A primary that installed and then waited on a WBB entry whose write
 is answered with an error is failed the same way: it answers MEM_ERR, its tag
 and data entry are released before its waiters replay with ``err``, and an

@@ -288,6 +288,9 @@ write response. Section 5.6 gives the cases.
 Requests are ordered by the cycle in which their first beat is accepted. For
 every line address, responses leave in request order, whatever the domains
 and opcodes. Responses to different line addresses may leave in any order.
+A Read answered from memory presents its AR only after the responses of
+earlier decisions have been placed in the response buffer (section 8.2), so
+its response leaves after them.
 
 A request waits behind every older request to the same line address that
 misses, including one of another domain. A domain can therefore see another
@@ -748,8 +751,15 @@ A freed tracker goes to the read, among those the rule allows, whose request
 was decided first. Because the minimums sum to at most ``TRACKERS - 1``, one
 shared tracker and one shared miss entry always remain.
 
-A read that may take a tracker and whose memory order allows it (section
-4.2) presents its AR within two cycles of its decision.
+The response of an installing or uncached Read, and its MEM_ERR after a
+read error, is built from the R beats and not from the data store. Its AR
+therefore also waits until the responses of the hits, malformed requests and
+error replays decided before it, and every answer that a miss entry gave to
+the data store before its decision, have been placed in the response buffer.
+The wait ends within 41 cycles of the decision, plus one cycle for each R
+beat taken in that time. A read that may take a tracker, whose memory
+order allows it (section 4.2) and that waits for no such response presents
+its AR within two cycles of its decision.
 
 8.3 Response room
 -----------------
