@@ -137,16 +137,26 @@ module dbl_mshr_wait
   // Answers of older decisions
   //
   // An entry samples the data store's queued answers at its decision and is
-  // ordered once as many have been placed. The flag is kept, because the
-  // placed count runs on past the sample while the entry waits.
+  // ordered once as many have been placed. The compare is registered, so the
+  // placed count fans out to the entries through one subtract only. A new
+  // entry compares its sample at once, so it is ordered in its first cycle
+  // when no answer is pending. The flag is kept, because the placed count
+  // runs on past the sample while the entry waits.
   rsp_cnt_t [MISS_ENTRIES-1:0] answer_mark_r;
   logic     [MISS_ENTRIES-1:0] ordered_r;
+  logic     [MISS_ENTRIES-1:0] ordered_nxt;
   rsp_cnt_t                    answer_gap    [MISS_ENTRIES];
+  rsp_cnt_t                    dec_answer_gap;
 
   always_comb begin
+    dec_answer_gap = i_rsp_placed - i_rsp_queued;
     for (int t = 0; t < MISS_ENTRIES; t++) begin
       answer_gap[t] = i_rsp_placed - answer_mark_r[t];
-      o_ordered[t]  = ordered_r[t] || !answer_gap[t][RSP_CNT_W-1];
+      if (i_dec_new[t]) begin
+        ordered_nxt[t] = !dec_answer_gap[RSP_CNT_W-1];
+      end else begin
+        ordered_nxt[t] = ordered_r[t] || !answer_gap[t][RSP_CNT_W-1];
+      end
     end
   end
 
@@ -155,7 +165,7 @@ module dbl_mshr_wait
       ordered_r     <= '1;
       answer_mark_r <= '0;
     end else begin
-      ordered_r <= o_ordered & ~i_dec_new;
+      ordered_r <= ordered_nxt;
       for (int t = 0; t < MISS_ENTRIES; t++) begin
         if (i_dec_new[t]) begin
           answer_mark_r[t] <= i_rsp_queued;
@@ -163,6 +173,8 @@ module dbl_mshr_wait
       end
     end
   end
+
+  assign o_ordered = ordered_r;
 
   // Write-back dependencies
   always_comb begin
