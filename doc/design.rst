@@ -812,13 +812,13 @@ sample, so every answer of an older decision, and every answer a miss entry
 gave before it, is in the response buffer ahead of its record. The sample
 and the compare are in ``dbl_mshr_wait``, and the entry keeps the result once
 it is set (``a_wait_ordered_kept``), because the placed count runs on while
-it waits. The compare is registered, one cycle after the placement, to keep the
-placed count off the AR pick. A new entry compares its own sample with the
-placed count of its decision cycle, so with no older answer pending it is
-ordered in its first cycle and the AR timing below is unchanged. ``a_order_wait`` checks that the wait
-ends within 41 cycles of the decision, not counting cycles with an R beat.
-Partial Writes do not wait, because their own replay answers them through
-the command order.
+it waits. The compare is registered, one cycle after the placement, to keep
+the placed count off the AR pick. A new entry compares its own sample with
+the placed count of its decision cycle, so with no older answer pending it
+is ordered in its first cycle and the AR timing below is unchanged.
+``a_order_wait`` checks that the wait ends within 41 cycles of the decision,
+not counting cycles with an R beat. Partial Writes do not wait, because
+their own replay answers them through the command order.
 
 The entry's own install is included because its victim can be another
 domain's dirty copy of the same line. Once that victim is resolved its

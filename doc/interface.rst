@@ -288,9 +288,8 @@ write response. Section 5.6 gives the cases.
 Requests are ordered by the cycle in which their first beat is accepted. For
 every line address, responses leave in request order, whatever the domains
 and opcodes. Responses to different line addresses may leave in any order.
-A Read answered from memory presents its AR only after the responses of
-earlier decisions have been placed in the response buffer (section 8.2), so
-its response leaves after them.
+A Read answered from memory is held at its AR until the responses that
+must leave ahead of it have been placed in the response buffer (section 8.2).
 
 A request waits behind every older request to the same line address that
 misses, including one of another domain. A domain can therefore see another
