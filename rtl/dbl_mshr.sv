@@ -29,6 +29,7 @@ module dbl_mshr
   // Data entries held by miss entries
   output logic [MISS_ENTRIES-1:0]          o_lock_valid,
   output fptr_t [MISS_ENTRIES-1:0]         o_lock_fptr,
+  output logic [MISS_ENTRIES-1:0]          o_fill_valid,
 
   // Replays to admission
   output logic                             o_replay_valid,
@@ -299,6 +300,7 @@ module dbl_mshr
       .i_dec            (i_dec),
       .o_lock_valid     (o_lock_valid),
       .o_lock_fptr      (o_lock_fptr),
+      .o_fill_valid     (o_fill_valid),
       .o_replay_valid   (o_replay_valid),
       .i_replay_ready   (i_replay_ready),
       .o_replay_slot    (o_replay_slot),

@@ -24,9 +24,10 @@ module dbl_mshr_ent
   input  logic                             i_dec_valid,
   input  dec_t                             i_dec,
 
-  // Held entries
+  // Held entries, and those whose line is not yet in place
   output logic [MISS_ENTRIES-1:0]              o_lock_valid,
   output fptr_t [MISS_ENTRIES-1:0]             o_lock_fptr,
+  output logic [MISS_ENTRIES-1:0]              o_fill_valid,
 
   // Replays
   output logic                             o_replay_valid,
@@ -258,14 +259,20 @@ module dbl_mshr_ent
     o_alloc_ok = two_free(free) || ((|free) && !dec_new);
   end
 
+  // An install leaves the fill set once its line is in place and its waiters
+  // replay, and a Clean-Invalidate hit never enters it. The region walker
+  // drains on this set, so a chain that keeps growing cannot hold it.
   always_comb begin
     for (int t = 0; t < MISS_ENTRIES; t++) begin
       if (dec_alloc[t] || dec_primary[t]) begin
         o_lock_valid[t] = dec_hold;
         o_lock_fptr[t]  = i_dec.fptr;
+        o_fill_valid[t] = dec_hold && i_dec.install;
       end else begin
         o_lock_valid[t] = active_r[t] && hold_r[t];
         o_lock_fptr[t]  = fptr_r[t];
+        o_fill_valid[t] = active_r[t] && hold_r[t] && (phase_r[t] != P_REPLAY)
+                       && (kind_r[t] != K_CI_HIT);
       end
     end
   end
@@ -279,10 +286,13 @@ module dbl_mshr_ent
   logic  [MISS_ENTRIES-1:0]    wbb_clear;
   logic  [MISS_ENTRIES-1:0]    wbb_err;
   logic  [MISS_ENTRIES-1:0]    reading;
+  logic  [MISS_ENTRIES-1:0]    read_kind;
 
   always_comb begin
     for (int t = 0; t < MISS_ENTRIES; t++) begin
-      reading[t] = active_r[t] && ((phase_r[t] == P_AR) || (phase_r[t] == P_RDATA));
+      reading[t]   = active_r[t] && ((phase_r[t] == P_AR) || (phase_r[t] == P_RDATA));
+      read_kind[t] = (kind_r[t] == K_READ_FILL) || (kind_r[t] == K_READ_UNC)
+                  || (kind_r[t] == K_WR_PART);
     end
   end
 
@@ -295,6 +305,7 @@ module dbl_mshr_ent
       .i_addr           (addr_r),
       .i_seq            (seq_r),
       .i_reading        (reading),
+      .i_read_kind      (read_kind),
       .i_mark_valid     (i_mark_valid),
       .i_mark_seq       (i_mark_seq),
       .i_resolved_valid (i_resolved_valid),

@@ -97,6 +97,7 @@ module tb_mshr;
   dec_t                       dec;
   logic [MISS_ENTRIES-1:0]    lock_valid;
   fptr_t [MISS_ENTRIES-1:0]   lock_fptr;
+  logic [MISS_ENTRIES-1:0]    fill_valid;
   logic                       replay_valid;
   logic                       replay_ready;
   slot_t                      replay_slot;
@@ -185,6 +186,7 @@ module tb_mshr;
       .i_dec             (dec),
       .o_lock_valid      (lock_valid),
       .o_lock_fptr       (lock_fptr),
+      .o_fill_valid      (fill_valid),
       .o_replay_valid    (replay_valid),
       .i_replay_ready    (replay_ready),
       .o_replay_slot     (replay_slot),
