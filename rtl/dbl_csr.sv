@@ -56,8 +56,8 @@ module dbl_csr
     input  logic [CNT_W-1:0] i_dom_cnt_rsp_data,
 
     // Region walker
-    input  logic  [  MISS_ENTRIES-1:0] i_lock_valid,
-    input  fptr_t [  MISS_ENTRIES-1:0] i_lock_fptr,
+    input  logic  [  MISS_ENTRIES-1:0] i_fill_valid,
+    input  fptr_t [  MISS_ENTRIES-1:0] i_fill_fptr,
     output logic                   o_walk_rd_valid,
     input  logic                   i_walk_rd_ready,
     output fptr_t                  o_walk_rd_fptr,
@@ -417,8 +417,8 @@ module dbl_csr
       .i_remove_regions(remove_regions),
       .i_remove_part   (part_sel),
       .i_walk_all      (i_walk_all),
-      .i_lock_valid    (i_lock_valid),
-      .i_lock_fptr     (i_lock_fptr),
+      .i_fill_valid    (i_fill_valid),
+      .i_fill_fptr     (i_fill_fptr),
       .o_walk_rd_valid (o_walk_rd_valid),
       .i_walk_rd_ready (i_walk_rd_ready),
       .o_walk_rd_fptr  (o_walk_rd_fptr),

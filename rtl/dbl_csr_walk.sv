@@ -18,9 +18,9 @@ module dbl_csr_walk
     input part_t   i_remove_part,
     input logic    i_walk_all,
 
-    // Entries held by trackers
-    input logic  [MISS_ENTRIES-1:0] i_lock_valid,
-    input fptr_t [MISS_ENTRIES-1:0] i_lock_fptr,
+    // Entries whose install is still in flight
+    input logic  [MISS_ENTRIES-1:0] i_fill_valid,
+    input fptr_t [MISS_ENTRIES-1:0] i_fill_fptr,
 
     // Entry lookup in the replacement unit
     output logic  o_walk_rd_valid,
@@ -89,8 +89,8 @@ module dbl_csr_walk
   region_t            region_r;
   logic               region_hold_r;
   part_t              region_owner_r;
-  logic               lock_clear_r;
-  logic               lock_fresh_r;
+  logic               fill_clear_r;
+  logic               fill_fresh_r;
   scan_t              scan_r;
   depth_t             rd_out_r;
   ops_t               ops_out_r;
@@ -125,27 +125,27 @@ module dbl_csr_walk
   end
 
   // ---------------------------------------------------------------------------
-  // Held entries
+  // Installs in flight
   // ---------------------------------------------------------------------------
 
   // The check is registered, so the drain step moves on only when the flag
   // was formed in a drain cycle for the current region.
-  logic lock_clear;
+  logic fill_clear;
 
   always_comb begin
-    lock_clear = 1'b1;
+    fill_clear = 1'b1;
     for (int t = 0; t < MISS_ENTRIES; t++) begin
-      if (i_lock_valid[t] && (i_lock_fptr[t][FPTR_W-1-:REGION_W] == region_r)) lock_clear = 1'b0;
+      if (i_fill_valid[t] && (i_fill_fptr[t][FPTR_W-1-:REGION_W] == region_r)) fill_clear = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lock_clear_r <= 1'b0;
-      lock_fresh_r <= 1'b0;
+      fill_clear_r <= 1'b0;
+      fill_fresh_r <= 1'b0;
     end else begin
-      lock_clear_r <= lock_clear;
-      lock_fresh_r <= state_r == WALK_DRAIN;
+      fill_clear_r <= fill_clear;
+      fill_fresh_r <= state_r == WALK_DRAIN;
     end
   end
 
@@ -218,7 +218,7 @@ module dbl_csr_walk
     state_nxt = state_r;
     unique case (state_r)
       WALK_IDLE:   if (start) state_nxt = WALK_DRAIN;
-      WALK_DRAIN:  if (lock_fresh_r && lock_clear_r) state_nxt = WALK_SCAN;
+      WALK_DRAIN:  if (fill_fresh_r && fill_clear_r) state_nxt = WALK_SCAN;
       WALK_SCAN:   if (scan_end) state_nxt = WALK_FINISH;
       WALK_FINISH: if (finish_ok) state_nxt = WALK_IDLE;
     endcase

@@ -179,6 +179,7 @@ module dbl_top
   logic                             draw_next_locked;
   logic [MISS_ENTRIES-1:0]          lock_valid;
   fptr_t [MISS_ENTRIES-1:0]         lock_fptr;
+  logic [MISS_ENTRIES-1:0]          fill_valid;
 
   // Decisions
   logic                             dec_valid;
@@ -555,6 +556,7 @@ module dbl_top
     .i_dec             (dec),
     .o_lock_valid      (lock_valid),
     .o_lock_fptr       (lock_fptr),
+    .o_fill_valid      (fill_valid),
     .o_replay_valid    (replay_valid),
     .i_replay_ready    (replay_ready),
     .o_replay_slot     (replay_slot),
@@ -707,8 +709,8 @@ module dbl_top
     .o_dom_cnt_rd_dom     (dom_cnt_rd_dom),
     .i_dom_cnt_rsp_valid  (dom_cnt_rsp_valid),
     .i_dom_cnt_rsp_data   (dom_cnt_rsp_data),
-    .i_lock_valid         (lock_valid),
-    .i_lock_fptr          (lock_fptr),
+    .i_fill_valid         (fill_valid),
+    .i_fill_fptr          (lock_fptr),
     .o_walk_rd_valid      (walk_rd_valid),
     .i_walk_rd_ready      (walk_rd_ready),
     .o_walk_rd_fptr       (walk_rd_fptr),

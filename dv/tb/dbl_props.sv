@@ -71,7 +71,13 @@ module dbl_props
   input  part_t [MISS_ENTRIES-1:0]        i_ar_part,
   input  logic [PARTITIONS-1:0][TRK_W:0]  i_trk_held,
   input  logic [TRK_W:0]                  i_trk_free,
-  input  logic [PARTITIONS-1:0]           i_trk_quota
+  input  logic [PARTITIONS-1:0]           i_trk_quota,
+
+  // Region walker
+  input  logic                            i_walk_scan,
+  input  region_t                         i_walk_region,
+  input  logic [MISS_ENTRIES-1:0]         i_fill_valid,
+  input  fptr_t [MISS_ENTRIES-1:0]        i_fill_fptr
 );
 
   localparam int unsigned LOCS      = SKEWS * SETS * WAYS;
@@ -396,6 +402,22 @@ module dbl_props
       |=> !quota_settled || ((trk_refused & $past(trk_refused)) == '0))
   else $error("dbl_props: partition below its minimum refused a tracker twice in a row");
 
+  // A removed region is owned by no partition while it is walked, so no
+  // install can enter it once the drain has ended. The walker's scan and
+  // finish states are the two with the upper state bit set.
+  logic walk_fill;
+
+  always_comb begin
+    walk_fill = 1'b0;
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      walk_fill |= i_fill_valid[t] && (i_fill_fptr[t][FPTR_W-1-:REGION_W] == i_walk_region);
+    end
+  end
+
+  a_walk_no_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_scan |-> !walk_fill)
+  else $error("dbl_props: install into a removed region after its drain");
+
   a_answer_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) id_age_ok)
   else $error("dbl_props: an open request ID had no answer for %0d cycles", RESPONSE_BOUND);
@@ -451,5 +473,9 @@ bind dbl_top dbl_props u_props (
   .i_ar_part         (u_mshr.u_ent.u_read.i_part),
   .i_trk_held        (u_mshr.u_ent.u_read.held_r),
   .i_trk_free        (u_mshr.u_ent.u_read.free_r),
-  .i_trk_quota       (u_mshr.u_ent.u_read.quota)
+  .i_trk_quota       (u_mshr.u_ent.u_read.quota),
+  .i_walk_scan       (u_csr.u_walk.region_hold_r && u_csr.u_walk.state_r[1]),
+  .i_walk_region     (u_csr.u_walk.region_r),
+  .i_fill_valid      (fill_valid),
+  .i_fill_fptr       (lock_fptr)
 );

@@ -78,8 +78,8 @@ module tb;
   dom_t                              dom_cnt_rd_dom;
   logic                              dom_cnt_rsp_valid;
   logic    [     CNT_W-1:0]          dom_cnt_rsp_data;
-  logic    [  TRACKERS-1:0]          lock_valid;
-  fptr_t   [  TRACKERS-1:0]          lock_fptr;
+  logic    [MISS_ENTRIES-1:0]        fill_valid;
+  fptr_t   [MISS_ENTRIES-1:0]        fill_fptr;
   logic                              walk_rd_valid;
   logic                              walk_rd_ready;
   fptr_t                             walk_rd_fptr;
@@ -132,8 +132,8 @@ module tb;
       .o_dom_cnt_rd_dom    (dom_cnt_rd_dom),
       .i_dom_cnt_rsp_valid (dom_cnt_rsp_valid),
       .i_dom_cnt_rsp_data  (dom_cnt_rsp_data),
-      .i_lock_valid        (lock_valid),
-      .i_lock_fptr         (lock_fptr),
+      .i_fill_valid        (fill_valid),
+      .i_fill_fptr         (fill_fptr),
       .o_walk_rd_valid     (walk_rd_valid),
       .i_walk_rd_ready     (walk_rd_ready),
       .o_walk_rd_fptr      (walk_rd_fptr),
@@ -824,26 +824,26 @@ module tb;
       ent_dom[e]   = $urandom();
     end
 
-    // A held entry keeps the walk and the hold on partition 0
+    // An install in flight keeps the walk and the hold on partition 0
     offset = $urandom_range(0, REGION_ENTRIES - 1);
     @(negedge clk);
-    lock_valid[1] = 1'b1;
-    lock_fptr[1]  = fptr_t'(5 * REGION_ENTRIES + offset);
-    lock_valid[2] = 1'b1;
-    lock_fptr[2]  = fptr_t'(6 * REGION_ENTRIES);
+    fill_valid[1] = 1'b1;
+    fill_fptr[1]  = fptr_t'(5 * REGION_ENTRIES + offset);
+    fill_valid[2] = 1'b1;
+    fill_fptr[2]  = fptr_t'(6 * REGION_ENTRIES);
     write_check(32'h100, 32'hFFFF & ~(32'h1 << 5));
     check_outputs("region 5 removed");
     repeat (30) @(negedge clk);
     check(part_hold == PARTITIONS'(1) && walk_busy && lookups_seen.size() == 0,
-          "hold while an entry of the region is held");
+          "hold while an install into the region is in flight");
     apb_write_expect(32'h100 + 16 * 2, 32'h1 << 5, 1, "add a waiting region");
     apb_write_expect(32'h100 + 16 * 2, 32'h1 << 6, 1, "add a region of partition 0");
 
-    // The walk cannot end while the entry is held, so STATUS is read without
+    // The walk cannot end while the install is in flight, so STATUS is read without
     // waiting for it
     apb(0, 32'h10, 0, 0, status, err);
-    check(!err && status[4], "WALK_BUSY while an entry of the region is held");
-    lock_valid[1] = 1'b0;
+    check(!err && status[4], "WALK_BUSY while an install into the region is in flight");
+    fill_valid[1] = 1'b0;
     wait_walk_idle();
     check(part_hold == '0, "hold released");
     check_lookups(32'h1 << 5, "region 5");
@@ -851,7 +851,7 @@ module tb;
     write_check(32'h100 + 16 * 2, 32'h1 << 5);
 
     // Regions removed during a walk wait and go in ascending order
-    lock_fptr[2] = fptr_t'(2 * REGION_ENTRIES + REGION_ENTRIES - 1);
+    fill_fptr[2] = fptr_t'(2 * REGION_ENTRIES + REGION_ENTRIES - 1);
     apb_write_expect(32'h100, 32'hFFFF & ~(32'h1 << 5) & ~(32'h1 << 9) & ~(32'h1 << 2), 0,
                      "remove regions 2 and 9");
     repeat (10) @(negedge clk);
@@ -859,7 +859,7 @@ module tb;
                      ~(32'h1 << 1), 0, "remove region 1");
     apb_write_expect(32'h100 + 16 * 3, 32'h1 << 9, 1, "add a waiting region");
     apb_write_expect(32'h100 + 16 * 3, 32'h1 << 2, 1, "add the region being walked");
-    lock_valid[2] = 1'b0;
+    fill_valid[2] = 1'b0;
     m_bitmap[0]   = 32'hFFFF & ~(32'h1 << 5) & ~(32'h1 << 9) & ~(32'h1 << 2) & ~(32'h1 << 1);
     m_walk_pending = 32'h206;
     wait_walk_idle();
@@ -1091,8 +1091,8 @@ module tb;
     key_request      = 1'b0;
     walk_all         = 1'b0;
     conflict_count   = '0;
-    lock_valid       = '0;
-    lock_fptr        = '0;
+    fill_valid       = '0;
+    fill_fptr        = '0;
     rd_ready_pct     = 70;
     op_ready_pct     = 60;
     op_delay_max     = 20;
