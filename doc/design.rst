@@ -767,7 +767,9 @@ skips the searching replay's own entry.
 
 ``o_alloc_ok``, ``o_alloc_ent``, ``o_lock_valid`` and ``o_lock_fptr`` include
 the effect of the ``i_dec`` presented in the same cycle, so two decisions in a
-row never take the same entry or draw the same data entry. An entry retires
+row never take the same entry or draw the same data entry. ``o_fill_valid``
+marks the locks of installs whose line is not yet in place (every phase but
+``P_REPLAY``, Clean-Invalidate hits excluded) and goes to the region walker. An entry retires
 at the end of cycle ``R`` only when no search matched it in cycles ``R - 1``
 and ``R`` and its bit of ``i_search_pin`` is clear in cycle ``R``. The tag
 stage sets that bit for every entry matched by the search of an operation
@@ -781,7 +783,12 @@ primary).
 
 A miss entry acts on memory only when every install and invalidation up to
 its own ``seq`` has been resolved (``i_resolved_seq`` compared modulo
-2^``SEQ_W``) and no WBB entry holds its address. The modulo compare is exact
+2^``SEQ_W``) and the WBB entries of its address that it depends on have
+finished. It depends on those busy at its decision and those allocated until
+it is resolved. A read stops collecting at its resolution, because every
+write-back of an older decision is in the WBB by then, and later entries of its
+address come from younger decisions that section 4.2 of the interface
+specification lets overtake it. Other entries keep collecting while they wait. The modulo compare is exact
 only while fewer than 2^(``SEQ_W`` - 1) installs and invalidations follow the
 entry's ``seq``, and an entry can wait longer than that, for example a
 Clean-Invalidate hit on a dirty line whose write-back queues behind others.
@@ -1307,14 +1314,20 @@ in the table below.
 State        Work                                           Leaves when
 ===========  =============================================  =======================================
 ``IDLE``     Picks the lowest waiting region                A region waits and the clear has ended
-``DRAIN``    Holds admission of the removing partition      No tracker lock names an entry of the
-             (none for a refresh walk)                      region, checked in a registered compare
+``DRAIN``    Holds admission of the removing partition      No install in flight names an entry of
+             (none for a refresh walk)                      the region, checked in a registered
+                                                            compare
 ``SCAN``     Asks ``dbl_repl`` for each entry in            The last entry is asked for
              ascending order, and queues each valid line
              as an internal Clean-Invalidate
 ``FINISH``   Waits for lookups, queued lines and issued     Nothing is outstanding
              operations
 ===========  =============================================  =======================================
+
+``DRAIN`` waits only for installs whose line is not yet in place. An install
+whose line is in place is seen by the scan, and its
+Clean-Invalidate joins the chain of the line's miss entry behind the requests
+already there, so a chain that keeps growing does not hold the walk.
 
 Lookups in flight and lines waiting for admission share four places, so a
 lookup answer always finds room and at most four lookups are outstanding.
@@ -1333,8 +1346,8 @@ Port                   Direction  Width         Description
 ``i_remove_regions``   in         REGIONS       Regions the write clears
 ``i_remove_part``      in         ``part_t``    Partition written
 ``i_walk_all``         in         1             Pulse, walk all regions
-``i_lock_valid``       in         TRACKERS      Tracker holds an entry
-``i_lock_fptr``        in         ``fptr_t``    Entry held, per tracker
+``i_fill_valid``       in         MISS_ENTRIES  Miss entry installs, line not in place
+``i_fill_fptr``        in         ``fptr_t``    Entry installed, per miss entry
 ``o_walk_rd_*``        out                      Entry lookup, valid/ready
 ``i_walk_rsp_*``       in                       Lookup answer in request order
 ``o_walk_op_*``        out                      Internal Clean-Invalidate, valid/ready

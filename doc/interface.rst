@@ -311,9 +311,10 @@ B response, memory therefore holds the data of the write-back created last.
 
 At most one AXI write per line address is outstanding. A read of an address
 is not issued while a write of it that was queued before the read's request
-was decided is outstanding or queued. A write-back queued after that decision
-(another domain's line evicted by a younger install) may overtake the read, and
-the read may then return either value. Write-backs of one address reach memory
+was decided, or a write-back of it that an older decision created, is
+outstanding or queued. A write-back queued after that decision (another
+domain's line evicted by a younger install) may overtake the read, and the
+read may then return either value. Write-backs of one address reach memory
 in the order they enter the write-back buffer. After a write error the memory
 contents of the line are undefined, and a later read returns them with
 OKAY. After the
@@ -766,13 +767,34 @@ A write of ``PART_REGIONS[p]`` that clears a set bit removes that region from
 partition ``p``. From the cycle after the write's access phase, no victim draw
 or conflict choice of ``p`` uses the region. The region is then walked:
 
-1. Admission of new requests of ``p`` pauses until no miss entry holds an entry
-   of the region (section 5.5).
+1. Admission of new requests of ``p`` pauses until no miss entry that
+   installs into the region is still waiting for its line, that is, until
+   every such Read or partial Write has received its last R beat (or released
+   the entry after a read error) and every such full-line Write or Stash has
+   been written. A miss entry whose line is in place does not hold the pause
+   while its waiters replay, and neither does a Clean-Invalidate.
 2. For every valid entry of the region, in ascending entry order, the walker
    reads the line's address and domain from its tag and issues a
    Clean-Invalidate of that line and domain. Admission of ``p`` resumes when
-   this step starts.
+   this step starts. A walker Clean-Invalidate of a line that has an active
+   miss entry joins that entry like any request (section 8.2) and completes
+   after the requests ahead of it.
 3. The walk ends when every Clean-Invalidate it issued has completed.
+
+The walk of a region starts one cycle after the write's access phase, or one
+cycle after the walk before it ends. Its partition is not paused while the
+region waits for another walk. Every install that holds the pause was decided
+before the removal, so the pause ends within::
+
+   D = WBB_ENTRIES * (T_w + 16) + MISS_ENTRIES * (T_r + 2) + 32
+
+cycles of the start of the walk, whatever other partitions send, provided
+memory answers every read and write. ``T_r`` and ``T_w`` are the round trips
+of section 10, here both counted from the cycle in which the slice presents
+the AR or AW. The first term covers the write-backs of the line that the
+install waits for (section 4.2), and the second the reads ahead of it for a
+tracker and its own read. With ``T_r`` = 61 and ``T_w`` = 65, ``D`` is 3,848
+cycles at full size and 128 KB, and 572 at the formal size.
 
 The walker's Clean-Invalidates act exactly as section 3.5 states, writing a
 dirty line back, but they are never answered on the response port. They are
@@ -873,6 +895,10 @@ slice accepts one request beat a cycle and decides one request a cycle.
 A stream of Read misses is carried at the rate of the response port, 0.5 lines
 per cycle, while memory returns the first R beat of each read 60 cycles
 (150 ns) after its AR handshake.
+
+The read round trip ``T_r`` is counted from the AR handshake to the handshake
+of the last R beat. It is 61 cycles when the first beat follows the AR
+handshake by 60.
 
 When every install evicts a dirty line, each miss needs one of the
 ``WBB_ENTRIES`` write-back entries until the write of its victim is answered.
