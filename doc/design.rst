@@ -783,12 +783,7 @@ primary).
 
 A miss entry acts on memory only when every install and invalidation up to
 its own ``seq`` has been resolved (``i_resolved_seq`` compared modulo
-2^``SEQ_W``) and the WBB entries of its address that it depends on have
-finished. It depends on those busy at its decision and those allocated until
-it is resolved. A read stops collecting at its resolution, because every
-write-back of an older decision is in the WBB by then, and later entries of its
-address come from younger decisions that section 4.2 of the interface
-specification lets overtake it. Other entries keep collecting while they wait. The modulo compare is exact
+2^``SEQ_W``) and no WBB entry holds its address. The modulo compare is exact
 only while fewer than 2^(``SEQ_W`` - 1) installs and invalidations follow the
 entry's ``seq``, and an entry can wait longer than that, for example a
 Clean-Invalidate hit on a dirty line whose write-back queues behind others.

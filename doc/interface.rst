@@ -311,10 +311,9 @@ B response, memory therefore holds the data of the write-back created last.
 
 At most one AXI write per line address is outstanding. A read of an address
 is not issued while a write of it that was queued before the read's request
-was decided, or a write-back of it that an older decision created, is
-outstanding or queued. A write-back queued after that decision (another
-domain's line evicted by a younger install) may overtake the read, and the
-read may then return either value. Write-backs of one address reach memory
+was decided is outstanding or queued. A write-back queued after that decision
+(another domain's line evicted by a younger install) may overtake the read, and
+the read may then return either value. Write-backs of one address reach memory
 in the order they enter the write-back buffer. After a write error the memory
 contents of the line are undefined, and a later read returns them with
 OKAY. After the
@@ -786,15 +785,19 @@ cycle after the walk before it ends. Its partition is not paused while the
 region waits for another walk. Every install that holds the pause was decided
 before the removal, so the pause ends within::
 
-   D = WBB_ENTRIES * (T_w + 16) + MISS_ENTRIES * (T_r + 2) + 32
+   D = (WBB_ENTRIES + min(255, ENTRIES)) * (T_w + 16) + MISS_ENTRIES * (T_r + 2) + 32
 
 cycles of the start of the walk, whatever other partitions send, provided
 memory answers every read and write. ``T_r`` and ``T_w`` are the round trips
 of section 10, here both counted from the cycle in which the slice presents
 the AR or AW. The first term covers the write-backs of the line that the
-install waits for (section 4.2), and the second the reads ahead of it for a
-tracker and its own read. With ``T_r`` = 61 and ``T_w`` = 65, ``D`` is 3,848
-cycles at full size and 128 KB, and 572 at the formal size.
+install's read waits for: those in the write-back buffer at its decision, and
+one for each other domain's copy of the line, because a copy evicted while the
+read waits is written back first and every request to the line joins the
+install's miss entry, so no new copy is made. The second term covers the
+reads ahead of it for a tracker and its own read. With ``T_r`` = 61 and
+``T_w`` = 65, ``D`` is 24,503 cycles at full size and 128 KB, and 1,868 at the
+formal size.
 
 The walker's Clean-Invalidates act exactly as section 3.5 states, writing a
 dirty line back, but they are never answered on the response port. They are

@@ -286,13 +286,10 @@ module dbl_mshr_ent
   logic  [MISS_ENTRIES-1:0]    wbb_clear;
   logic  [MISS_ENTRIES-1:0]    wbb_err;
   logic  [MISS_ENTRIES-1:0]    reading;
-  logic  [MISS_ENTRIES-1:0]    read_kind;
 
   always_comb begin
     for (int t = 0; t < MISS_ENTRIES; t++) begin
-      reading[t]   = active_r[t] && ((phase_r[t] == P_AR) || (phase_r[t] == P_RDATA));
-      read_kind[t] = (kind_r[t] == K_READ_FILL) || (kind_r[t] == K_READ_UNC)
-                  || (kind_r[t] == K_WR_PART);
+      reading[t] = active_r[t] && ((phase_r[t] == P_AR) || (phase_r[t] == P_RDATA));
     end
   end
 
@@ -305,7 +302,6 @@ module dbl_mshr_ent
       .i_addr           (addr_r),
       .i_seq            (seq_r),
       .i_reading        (reading),
-      .i_read_kind      (read_kind),
       .i_mark_valid     (i_mark_valid),
       .i_mark_seq       (i_mark_seq),
       .i_resolved_valid (i_resolved_valid),

@@ -16,7 +16,6 @@ module dbl_mshr_wait
     input addr_t [MISS_ENTRIES-1:0] i_addr,
     input seq_t  [MISS_ENTRIES-1:0] i_seq,
     input logic  [MISS_ENTRIES-1:0] i_reading,
-    input logic  [MISS_ENTRIES-1:0] i_read_kind,
 
     // Marks and resolved victims
     input logic i_mark_valid,
@@ -131,22 +130,13 @@ module dbl_mshr_wait
   end
 
   // Write-back dependencies
-  //
-  // Once an entry is resolved, every write-back of an older decision is in
-  // the buffer, so a read that has not started stops collecting new entries
-  // of its address. They belong to younger decisions and may overtake it,
-  // which keeps other partitions' evictions of the line from delaying it.
-  logic [MISS_ENTRIES-1:0] dep_add;
-
   always_comb begin
     for (int t = 0; t < MISS_ENTRIES; t++) begin
-      dep_add[t] = i_wbb_new_valid && (i_wbb_new_addr == i_addr[t])
-                && (i_reading[t] || !i_read_kind[t] || !resolved_early_r[t]);
       if (i_dec_new[t]) begin
         wbb_dep_nxt[t] = dec_dep;
       end else begin
         wbb_dep_nxt[t] = wbb_dep_r[t];
-        if (dep_add[t]) begin
+        if (i_wbb_new_valid && (i_wbb_new_addr == i_addr[t])) begin
           wbb_dep_nxt[t][i_wbb_new_idx] = 1'b1;
         end
       end
