@@ -768,8 +768,10 @@ skips the searching replay's own entry.
 ``o_alloc_ok``, ``o_alloc_ent``, ``o_lock_valid`` and ``o_lock_fptr`` include
 the effect of the ``i_dec`` presented in the same cycle, so two decisions in a
 row never take the same entry or draw the same data entry. ``o_fill_valid``
-marks the locks of installs whose line is not yet in place (every phase but
-``P_REPLAY``, Clean-Invalidate hits excluded) and goes to the region walker. An entry retires
+marks, from the entry registers alone, the locks of installs whose line is not
+yet in place (every phase but ``P_REPLAY``, Clean-Invalidate hits excluded).
+It goes to the region walker, which therefore samples it from the second cycle
+of its drain. An entry retires
 at the end of cycle ``R`` only when no search matched it in cycles ``R - 1``
 and ``R`` and its bit of ``i_search_pin`` is clear in cycle ``R``. The tag
 stage sets that bit for every entry matched by the search of an operation

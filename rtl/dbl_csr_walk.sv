@@ -91,6 +91,7 @@ module dbl_csr_walk
   part_t              region_owner_r;
   logic               fill_clear_r;
   logic               fill_fresh_r;
+  logic               drain_seen_r;
   scan_t              scan_r;
   depth_t             rd_out_r;
   ops_t               ops_out_r;
@@ -128,8 +129,10 @@ module dbl_csr_walk
   // Installs in flight
   // ---------------------------------------------------------------------------
 
-  // The check is registered, so the drain step moves on only when the flag
-  // was formed in a drain cycle for the current region.
+  // The fill flags of an install decided in a cycle are registered in the
+  // next, so the check counts only from the second drain cycle. It is
+  // registered as well, and the drain step moves on only when the flag was
+  // formed in such a cycle for the current region.
   logic fill_clear;
 
   always_comb begin
@@ -143,9 +146,11 @@ module dbl_csr_walk
     if (!i_rst_n) begin
       fill_clear_r <= 1'b0;
       fill_fresh_r <= 1'b0;
+      drain_seen_r <= 1'b0;
     end else begin
       fill_clear_r <= fill_clear;
-      fill_fresh_r <= state_r == WALK_DRAIN;
+      fill_fresh_r <= (state_r == WALK_DRAIN) && drain_seen_r;
+      drain_seen_r <= state_r == WALK_DRAIN;
     end
   end
 

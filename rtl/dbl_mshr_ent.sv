@@ -259,21 +259,26 @@ module dbl_mshr_ent
     o_alloc_ok = two_free(free) || ((|free) && !dec_new);
   end
 
-  // An install leaves the fill set once its line is in place and its waiters
-  // replay, and a Clean-Invalidate hit never enters it. The region walker
-  // drains on this set, so a chain that keeps growing cannot hold it.
   always_comb begin
     for (int t = 0; t < MISS_ENTRIES; t++) begin
       if (dec_alloc[t] || dec_primary[t]) begin
         o_lock_valid[t] = dec_hold;
         o_lock_fptr[t]  = i_dec.fptr;
-        o_fill_valid[t] = dec_hold && i_dec.install;
       end else begin
         o_lock_valid[t] = active_r[t] && hold_r[t];
         o_lock_fptr[t]  = fptr_r[t];
-        o_fill_valid[t] = active_r[t] && hold_r[t] && (phase_r[t] != P_REPLAY)
-                       && (kind_r[t] != K_CI_HIT);
       end
+    end
+  end
+
+  // An install leaves the fill set once its line is in place and its waiters
+  // replay, and a Clean-Invalidate hit never enters it. The set is taken from
+  // registers only, to keep load off the decision's entry decode, so the
+  // region walker samples it a cycle late.
+  always_comb begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      o_fill_valid[t] = active_r[t] && hold_r[t] && (phase_r[t] != P_REPLAY)
+                     && (kind_r[t] != K_CI_HIT);
     end
   end
 
