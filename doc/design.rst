@@ -778,7 +778,11 @@ skips the searching replay's own entry.
 
 ``o_alloc_ok``, ``o_alloc_ent``, ``o_lock_valid`` and ``o_lock_fptr`` include
 the effect of the ``i_dec`` presented in the same cycle, so two decisions in a
-row never take the same entry or draw the same data entry. An entry retires
+row never take the same entry or draw the same data entry. ``o_fill_valid``
+marks, from the entry registers alone, the locks of installs whose line is not
+yet in place (every phase but ``P_REPLAY``, Clean-Invalidate hits excluded).
+It goes to the region walker, which therefore samples it from the second cycle
+of its drain. An entry retires
 at the end of cycle ``R`` only when no search matched it in cycles ``R - 1``
 and ``R`` and its bit of ``i_search_pin`` is clear in cycle ``R``. The tag
 stage sets that bit for every entry matched by the search of an operation
@@ -1334,14 +1338,20 @@ in the table below.
 State        Work                                           Leaves when
 ===========  =============================================  =======================================
 ``IDLE``     Picks the lowest waiting region                A region waits and the clear has ended
-``DRAIN``    Holds admission of the removing partition      No tracker lock names an entry of the
-             (none for a refresh walk)                      region, checked in a registered compare
+``DRAIN``    Holds admission of the removing partition      No install in flight names an entry of
+             (none for a refresh walk)                      the region, checked in a registered
+                                                            compare
 ``SCAN``     Asks ``dbl_repl`` for each entry in            The last entry is asked for
              ascending order, and queues each valid line
              as an internal Clean-Invalidate
 ``FINISH``   Waits for lookups, queued lines and issued     Nothing is outstanding
              operations
 ===========  =============================================  =======================================
+
+``DRAIN`` waits only for installs whose line is not yet in place. An install
+whose line is in place is seen by the scan, and its
+Clean-Invalidate joins the chain of the line's miss entry behind the requests
+already there, so a chain that keeps growing does not hold the walk.
 
 Lookups in flight and lines waiting for admission share four places, so a
 lookup answer always finds room and at most four lookups are outstanding.
@@ -1360,8 +1370,8 @@ Port                   Direction  Width         Description
 ``i_remove_regions``   in         REGIONS       Regions the write clears
 ``i_remove_part``      in         ``part_t``    Partition written
 ``i_walk_all``         in         1             Pulse, walk all regions
-``i_lock_valid``       in         TRACKERS      Tracker holds an entry
-``i_lock_fptr``        in         ``fptr_t``    Entry held, per tracker
+``i_fill_valid``       in         MISS_ENTRIES  Miss entry installs, line not in place
+``i_fill_fptr``        in         ``fptr_t``    Entry installed, per miss entry
 ``o_walk_rd_*``        out                      Entry lookup, valid/ready
 ``i_walk_rsp_*``       in                       Lookup answer in request order
 ``o_walk_op_*``        out                      Internal Clean-Invalidate, valid/ready

@@ -24,9 +24,10 @@ module dbl_mshr_ent
   input  logic                             i_dec_valid,
   input  dec_t                             i_dec,
 
-  // Held entries
+  // Held entries, and those whose line is not yet in place
   output logic [MISS_ENTRIES-1:0]              o_lock_valid,
   output fptr_t [MISS_ENTRIES-1:0]             o_lock_fptr,
+  output logic [MISS_ENTRIES-1:0]              o_fill_valid,
 
   // Replays
   output logic                             o_replay_valid,
@@ -271,6 +272,17 @@ module dbl_mshr_ent
         o_lock_valid[t] = active_r[t] && hold_r[t];
         o_lock_fptr[t]  = fptr_r[t];
       end
+    end
+  end
+
+  // An install leaves the fill set once its line is in place and its waiters
+  // replay, and a Clean-Invalidate hit never enters it. The set is taken from
+  // registers only, to keep load off the decision's entry decode, so the
+  // region walker samples it a cycle late.
+  always_comb begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      o_fill_valid[t] = active_r[t] && hold_r[t] && (phase_r[t] != P_REPLAY)
+                     && (kind_r[t] != K_CI_HIT);
     end
   end
 
