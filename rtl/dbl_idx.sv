@@ -19,6 +19,7 @@ module dbl_idx
   input  logic                   i_ready,
   output req_t                   o_req,
   output set_t [SKEWS-1:0]       o_set,
+  output spread_t [SKEWS-1:0]    o_spread,
 
   // Relocation index pass
   input  logic                   i_reloc_idx_valid,
@@ -181,6 +182,7 @@ module dbl_idx
   req_t                                  s1_req_r;
   req_t                                  s2_req_r;
   set_t [SKEWS-1:0]                      s2_set;
+  spread_t [SKEWS-1:0]                   s2_spread;
   logic                                  reloc_take;
   logic                                  lookup_take;
   logic [SKEWS-1:0]                      perm_en0;
@@ -190,8 +192,9 @@ module dbl_idx
   logic [BUF_CNT_W:0]                    in_flight;
 
   typedef struct packed {
-    req_t             req;
-    set_t [SKEWS-1:0] set;
+    req_t                req;
+    set_t [SKEWS-1:0]    set;
+    spread_t [SKEWS-1:0] spread;
   } entry_t;
 
   entry_t                                buf_r     [BUF_DEPTH];
@@ -264,7 +267,7 @@ module dbl_idx
   // second stage, so the data is written without waiting for the late ready.
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      buf_r[buf_wr_r] <= '{req: s2_req_r, set: s2_set};
+      buf_r[buf_wr_r] <= '{req: s2_req_r, set: s2_set, spread: s2_spread};
     end
   end
 
@@ -310,13 +313,14 @@ module dbl_idx
 
   assign o_valid = !buf_empty || s2_valid_r;
   assign o_req   = buf_empty ? s2_req_r : buf_view[buf_rd_r].req;
-  assign o_set   = buf_empty ? s2_set : buf_view[buf_rd_r].set;
+  assign o_set    = buf_empty ? s2_set : buf_view[buf_rd_r].set;
+  assign o_spread = buf_empty ? s2_spread : buf_view[buf_rd_r].spread;
 
   // ---------------------------------------------------------------------------
   // Index functions
   // ---------------------------------------------------------------------------
 
-  // Only the low bits of the permutation select a set.
+  // The low bits select a set and the bits above them the install start way.
   /* verilator lint_off UNUSEDSIGNAL */
   addr_t [SKEWS-1:0] index;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -332,7 +336,8 @@ module dbl_idx
       .o_data (index[s])
     );
 
-    assign s2_set[s] = index[s][SET_W-1:0];
+    assign s2_set[s]    = index[s][SET_W-1:0];
+    assign s2_spread[s] = index[s][SET_W+:SPREAD_W];
   end
 
   assign o_reloc_set_valid = s2_reloc_r;
@@ -349,6 +354,8 @@ module dbl_idx
       o_req
   ) && $stable(
       o_set
+  ) && $stable(
+      o_spread
   ))
   else $error("dbl_idx: output changed while stalled");
 

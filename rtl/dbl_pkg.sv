@@ -74,6 +74,7 @@ package dbl_pkg;
   localparam int unsigned ROOM_W      = $clog2(RSP_ROOM + 1);
   localparam int unsigned SEQ_W       = 8;
   localparam int unsigned WAYCNT_W    = $clog2(WAYS + 1);
+  localparam int unsigned SPREAD_W    = 8;
 
   // AXI4 master
   localparam int unsigned AXI_ID_W    = 5;
@@ -109,6 +110,7 @@ package dbl_pkg;
   typedef logic [SLOT_W-1:0]     slot_t;
   typedef logic [SEQ_W-1:0]      seq_t;
   typedef logic [WAYCNT_W-1:0]   waycnt_t;
+  typedef logic [SPREAD_W-1:0]   spread_t;
 
   // ---------------------------------------------------------------------------
   // Opcodes and response status

@@ -120,6 +120,10 @@ function automatic set_t expected_set(input int unsigned vector, input logic ske
   return skew ? index_out1[vector][SET_W-1:0] : index_out0[vector][SET_W-1:0];
 endfunction
 
+function automatic spread_t expected_spread(input int unsigned vector, input logic skew);
+  return skew ? index_out1[vector][SET_W+:SPREAD_W] : index_out0[vector][SET_W+:SPREAD_W];
+endfunction
+
 // -----------------------------------------------------------------------------
 // Keys
 // -----------------------------------------------------------------------------
@@ -231,6 +235,12 @@ always @(posedge clk) begin
                  vector, 1'b1
              )
              ));
+      end
+      if (idx_out_spread[0] !== expected_spread(vector, 1'b0) ||
+          idx_out_spread[1] !== expected_spread(vector, 1'b1)) begin
+        fail($sformatf("start bits %h %h for vector %0d, expected %h %h", idx_out_spread[0],
+                       idx_out_spread[1], vector, expected_spread(vector, 1'b0),
+                       expected_spread(vector, 1'b1)));
       end
       if (check_latency && (cycle - start != LATENCY)) begin
         fail($sformatf("lookup latency %0d cycles", cycle - start));

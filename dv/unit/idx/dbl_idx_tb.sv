@@ -56,6 +56,7 @@ module dbl_idx_tb;
   logic                idx_out_ready;
   req_t                idx_out_req;
   set_t    [SKEWS-1:0] idx_out_set;
+  spread_t [SKEWS-1:0] idx_out_spread;
   logic                reloc_valid;
   logic                reloc_ready;
   logic                reloc_skew;
@@ -95,6 +96,7 @@ module dbl_idx_tb;
       .i_ready             (idx_out_ready),
       .o_req               (idx_out_req),
       .o_set               (idx_out_set),
+      .o_spread            (idx_out_spread),
       .i_reloc_idx_valid   (reloc_valid),
       .o_reloc_idx_ready   (reloc_ready),
       .i_reloc_idx_skew    (reloc_skew),

@@ -62,6 +62,7 @@ module dbl_perm_tb;
   logic idx_out_ready;
   req_t idx_out_req;
   set_t [SKEWS-1:0] idx_out_set;
+  spread_t [SKEWS-1:0] idx_out_spread;
   logic        key_wr;
   logic [2:0]  key_word;
   logic [31:0] key_data;
@@ -90,6 +91,7 @@ module dbl_perm_tb;
     .i_ready           (idx_out_ready),
     .o_req             (idx_out_req),
     .o_set             (idx_out_set),
+    .o_spread          (idx_out_spread),
     .i_reloc_idx_valid (1'b0),
     .o_reloc_idx_ready (reloc_idx_ready),
     .i_reloc_idx_skew  (1'b0),
