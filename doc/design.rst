@@ -109,7 +109,8 @@ nothing new until the entry returns.
 
 ``dbl_idx`` instantiates ``dbl_perm`` twice (skew 0 and skew 1 keys, tweak =
 domain). The request record moves with the two stages, and ``o_set[s]`` is the
-low ``SET_W`` bits of skew ``s``'s output. The stages never stall. A
+low ``SET_W`` bits of skew ``s``'s output and ``o_spread[s]`` the eight bits
+above them, which give the install start way. The stages never stall. A
 three-entry output buffer behind the second stage holds lookups while
 ``i_ready`` is low, and a lookup is taken only while the buffer has room for it
 and for every lookup ahead of it. When the buffer is empty the second stage
@@ -222,8 +223,9 @@ moves on. The table below gives what each stage registers for the next.
 ===========  ===============================================  ================================================
 Stage        Work                                             Registered at the end
 ===========  ===============================================  ================================================
-Read         Accept from ``dbl_idx``, RAM read at ``i_set``   Request and sets, search register, RAM outputs
-Compare      Tracker search from the search register, tag     Hit, hit FPTR and location, lowest invalid way
+Read         Accept from ``dbl_idx``, RAM read at ``i_set``   Request, sets and start bits, search register,
+                                                              RAM outputs
+Compare      Tracker search from the search register, tag     Hit, hit FPTR and location, install way
              compare in ``2 * WAYS`` ways, busy and claim     of each set, order of the two invalid counts,
              check, invalid counts, victim candidate for      conflict, candidate FPTR, tie bit, lock and
              the operation's own partition                    empty flags
@@ -233,8 +235,13 @@ Decision     Outcome from the compare registers, the          ``o_dec``, ``o_rcm
 
 A way hits when its tag is valid, matches address and domain, and is not
 busy. A way is invalid when it is usable, its tag is not valid and no pending
-entry claims it. The lowest invalid way and the count of invalid ways are
-formed per set in the compare stage, so the decision only chooses the skew.
+entry claims it. The install way (interface specification, section 5.3) and
+the count of invalid ways are formed per set in the compare stage, so the
+decision only chooses the skew. The start way is formed from the registered
+start bits and ``i_usable_ways``, and the way at or above the start and
+the lowest way are encoded in parallel, so only a final select is added to the
+encode of the late way vector. A read of the conflict engine carries zero
+start bits, so a relocation target is the lowest invalid way.
 
 The compare stage drives ``o_draw_part`` with its own partition and registers
 the queue head (``i_draw_*``) as the candidate when it moves on. When the

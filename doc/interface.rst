@@ -415,9 +415,19 @@ way is invalid when its tag is not valid and no older install has claimed it.
 A valid tag whose data entry is being evicted is counted as neither valid nor
 invalid. The skew with more invalid usable ways is chosen. On a tie the
 random mode takes skew ``G[0]`` (bit 0 of the install's first output), and the
-skew-1 mode takes skew 1. The tag is written into the lowest-numbered invalid
-usable way of the chosen set. When both sets have no invalid usable way the
+skew-1 mode takes skew 1. When both sets have no invalid usable way the
 install is a conflict.
+
+Each skew also gives the install a start way. For line address ``A`` and
+domain ``D`` in skew ``s`` it is::
+
+   R     = P(K_s, D, A)[SET_W+7:SET_W]
+   start = (R * USABLE_WAYS) >> 8          (0 to USABLE_WAYS - 1)
+
+which comes from the same output of the index function as the set. The tag is
+written into the first invalid usable way of the chosen set that is numbered
+at or above its start way. When there is none, it is written into the
+lowest-numbered invalid usable way of the set.
 
 Lookups match all ``WAYS`` ways whatever ``USABLE_WAYS`` is, so lines in ways
 above the usable count keep hitting until they are removed.

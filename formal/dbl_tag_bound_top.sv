@@ -12,6 +12,7 @@ module dbl_tag_bound_top
   input logic             i_valid,
   input req_t             i_req,
   input set_t [SKEWS-1:0] i_set,
+  input spread_t [SKEWS-1:0] i_spread,
 
   // Modes
   input waycnt_t       i_usable_ways,
@@ -112,6 +113,7 @@ module dbl_tag_bound_top
       .o_ready           (ready),
       .i_req             (i_req),
       .i_set             (i_set),
+      .i_spread          (i_spread),
       .i_usable_ways     (i_usable_ways),
       .i_tie_skew1       (i_tie_skew1),
       .i_reloc_attempts  (i_reloc_attempts),

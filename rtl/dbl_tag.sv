@@ -14,6 +14,7 @@ module dbl_tag
   output logic                   o_ready,
   input  req_t                   i_req,
   input  set_t [SKEWS-1:0]       i_set,
+  input  spread_t [SKEWS-1:0]    i_spread,
 
   // Modes
   input  waycnt_t                i_usable_ways,
@@ -149,8 +150,10 @@ module dbl_tag
   logic                          c_valid_r;
   req_t                          c_req_r;
   set_t    [SKEWS-1:0]           c_set_r;
+  spread_t [SKEWS-1:0]           c_spread_r;
   logic                          cmp_active;
   set_t    [SKEWS-1:0]           cmp_set_r;
+  spread_t [SKEWS-1:0]           cmp_spread_r;
   addr_t                         cmp_addr_r;
   dom_t                          cmp_dom_r;
   logic    [PEND_DEPTH-1:0]      pend_live;
@@ -210,6 +213,7 @@ module dbl_tag
   req_t                          d_req_r;
   /* verilator lint_on UNUSEDSIGNAL */
   set_t    [SKEWS-1:0]           d_set_r;
+  spread_t [SKEWS-1:0]           d_spread_r;
   logic                          d_first_r;
   logic                          d_stale_r;
   logic                          d_hit_r;
@@ -323,17 +327,21 @@ module dbl_tag
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      c_req_r <= i_req;
-      c_set_r <= i_set;
+      c_req_r    <= i_req;
+      c_set_r    <= i_set;
+      c_spread_r <= i_spread;
     end
   end
 
   // Compare operand, loaded with the read so that the compare needs no select
+  // A conflict-engine read starts at way 0, so a relocation target is the
+  // lowest invalid way.
   always_ff @(posedge i_clk) begin
     if (lookup_en) begin
-      cmp_set_r  <= lookup_set;
-      cmp_addr_r <= d_reread ? d_req_r.addr : (c_hold ? c_req_r.addr : i_req.addr);
-      cmp_dom_r  <= d_reread ? d_req_r.dom : (c_hold ? c_req_r.dom : i_req.dom);
+      cmp_set_r    <= lookup_set;
+      cmp_spread_r <= conf_read ? '0 : (d_reread ? d_spread_r : (c_hold ? c_spread_r : i_spread));
+      cmp_addr_r   <= d_reread ? d_req_r.addr : (c_hold ? c_req_r.addr : i_req.addr);
+      cmp_dom_r    <= d_reread ? d_req_r.dom : (c_hold ? c_req_r.dom : i_req.dom);
     end
   end
 
@@ -379,6 +387,7 @@ module dbl_tag
       .i_active         (cmp_active),
       .i_tag            (rd_tag),
       .i_set            (cmp_set_r),
+      .i_spread         (cmp_spread_r),
       .i_addr           (cmp_addr_r),
       .i_dom            (cmp_dom_r),
       .i_usable_ways    (i_usable_ways),
@@ -523,6 +532,7 @@ module dbl_tag
     if (c_move) begin
       d_req_r         <= c_req_r;
       d_set_r         <= c_set_r;
+      d_spread_r      <= c_spread_r;
       d_fwd_alloc_r   <= d_valid_r && new_trk && (d_req_r.addr == c_req_r.addr);
       d_fwd_primary_r <= d_valid_r && new_trk && is_replay && (d_req_r.ent == c_req_r.ent);
     end

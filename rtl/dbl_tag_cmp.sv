@@ -15,6 +15,7 @@ module dbl_tag_cmp
     // RAM outputs and the operation compared
     input tag_t    [SKEWS-1:0][WAYS-1:0] i_tag,
     input set_t    [SKEWS-1:0]           i_set,
+    input spread_t [SKEWS-1:0]           i_spread,
     input addr_t                         i_addr,
     input dom_t                          i_dom,
     input waycnt_t                       i_usable_ways,
@@ -231,11 +232,35 @@ module dbl_tag_cmp
   assign o_hit_loc = hit_loc;
 
   // ---------------------------------------------------------------------------
-  // Invalid counts and lowest invalid way
+  // Start way
+  // ---------------------------------------------------------------------------
+
+  // Formed from registers only, ahead of the RAM outputs
+  localparam int unsigned PRODUCT_W = SPREAD_W + WAYCNT_W;
+
+  typedef logic [PRODUCT_W-1:0] product_t;
+
+  waycnt_t start_way [SKEWS];
+  wayvec_t from_start[SKEWS];
+
+  always_comb begin
+    for (int s = 0; s < SKEWS; s++) begin
+      product_t product;
+      product      = product_t'(i_spread[s]) * product_t'(i_usable_ways);
+      start_way[s] = waycnt_t'(product >> SPREAD_W);
+      for (int w = 0; w < WAYS; w++) begin
+        from_start[s][w] = waycnt_t'(w) >= start_way[s];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invalid counts and install way
   // ---------------------------------------------------------------------------
 
   // Both versions are formed, with and without the way claimed in this cycle,
-  // and the late claim only selects between them.
+  // and the late claim only selects between them. The way at or above the
+  // start and the lowest way are encoded in parallel.
   waycnt_t invalid_cnt[2] [SKEWS];
   way_t    first_way  [2] [SKEWS];
   logic    skew1_more [2];
@@ -246,15 +271,22 @@ module dbl_tag_cmp
     for (int v = 0; v < 2; v++) begin
       for (int s = 0; s < SKEWS; s++) begin
         wayvec_t ways;
+        wayvec_t upper;
+        way_t    upper_way;
+        way_t    lowest_way;
         ways              = (v == 0) ? way_invalid[s] : way_left[s];
+        upper             = ways & from_start[s];
         invalid_cnt[v][s] = '0;
-        first_way[v][s]   = '0;
+        upper_way         = '0;
+        lowest_way        = '0;
         for (int w = 0; w < WAYS; w++) begin
           invalid_cnt[v][s] = invalid_cnt[v][s] + waycnt_t'(ways[w]);
         end
         for (int w = WAYS - 1; w >= 0; w--) begin
-          if (ways[w]) first_way[v][s] = way_t'(w);
+          if (upper[w]) upper_way = way_t'(w);
+          if (ways[w]) lowest_way = way_t'(w);
         end
+        first_way[v][s] = (upper != '0) ? upper_way : lowest_way;
       end
       skew1_more[v] = invalid_cnt[v][1] > invalid_cnt[v][0];
       count_tie[v]  = invalid_cnt[v][1] == invalid_cnt[v][0];
@@ -335,6 +367,32 @@ module dbl_tag_cmp
 
   a_usable_ways :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_usable_ways != '0);
+
+  // Install way by the rule, searched in order from the start way
+  logic [SKEWS-1:0] first_ok;
+
+  always_comb begin
+    for (int s = 0; s < SKEWS; s++) begin
+      wayvec_t ways;
+      way_t    pick;
+      ways = i_new_claim_valid ? way_left[s] : way_invalid[s];
+      pick = '0;
+      for (int w = WAYS - 1; w >= 0; w--) begin
+        if (ways[w]) pick = way_t'(w);
+      end
+      for (int w = WAYS - 1; w >= 0; w--) begin
+        if (ways[w] && (w >= int'(start_way[s]))) pick = way_t'(w);
+      end
+      first_ok[s] = (ways == '0) || (o_first_loc[s].way == pick);
+    end
+  end
+
+  a_start_usable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active |->
+      (start_way[0] < i_usable_ways) && (start_way[1] < i_usable_ways));
+
+  a_install_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active |-> &first_ok);
 
   if (2 ** WAYCNT_W - 1 > WAYS) begin : g_usable_check
     a_usable_max :

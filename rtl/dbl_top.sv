@@ -119,6 +119,7 @@ module dbl_top
   logic                             idx_ready;
   req_t                             idx_req;
   set_t [SKEWS-1:0]                 idx_set;
+  spread_t [SKEWS-1:0]              idx_spread;
 
   // Relocation index pass
   logic                             reloc_idx_valid;
@@ -353,6 +354,7 @@ module dbl_top
     .i_ready            (idx_ready),
     .o_req              (idx_req),
     .o_set              (idx_set),
+    .o_spread           (idx_spread),
     .i_reloc_idx_valid  (reloc_idx_valid),
     .o_reloc_idx_ready  (reloc_idx_ready),
     .i_reloc_idx_skew   (reloc_idx_skew),
@@ -394,6 +396,7 @@ module dbl_top
     .o_ready         (idx_ready),
     .i_req           (idx_req),
     .i_set           (idx_set),
+    .i_spread        (idx_spread),
     .i_usable_ways   (usable_ways),
     .i_tie_skew1     (tie_skew1),
     .i_reloc_attempts(reloc_attempts),

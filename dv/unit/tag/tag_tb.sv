@@ -52,6 +52,7 @@ module tag_tb;
   logic                 ready;
   req_t                 req;
   set_t    [SKEWS-1:0]  set_idx;
+  spread_t [SKEWS-1:0]  spread_idx;
   waycnt_t              usable_ways;
   logic                 tie_skew1;
 
@@ -111,6 +112,7 @@ module tag_tb;
     .o_ready        (ready),
     .i_req          (req),
     .i_set          (set_idx),
+    .i_spread       (spread_idx),
     .i_usable_ways  (usable_ways),
     .i_tie_skew1    (tie_skew1),
     .o_search_valid (search_valid),
@@ -450,6 +452,7 @@ module tag_tb;
     rptr_t   hit_loc;
     int      count     [SKEWS];
     int      first     [SKEWS];
+    int      start     [SKEWS];
     bit      match;
     ent_t    match_trk;
     bit      squash;
@@ -488,6 +491,7 @@ module tag_tb;
     for (int s = 0; s < SKEWS; s++) begin
       count[s] = 0;
       first[s] = -1;
+      start[s] = (int'(spread_idx[s]) * int'(usable_ways)) >> SPREAD_W;
       for (int w = 0; w < WAYS; w++) begin
         tag_t t;
         t = model_tag[s][sets[s]][w];
@@ -499,6 +503,14 @@ module tag_tb;
         if (w < int'(usable_ways) && !t.valid && !model_claimed(s, sets[s], w)) begin
           count[s]++;
           if (first[s] < 0) first[s] = w;
+        end
+      end
+
+      // First invalid usable way at or above the start way, else the lowest
+      for (int w = WAYS - 1; w >= start[s]; w--) begin
+        if (w < int'(usable_ways) && !model_tag[s][sets[s]][w].valid &&
+            !model_claimed(s, sets[s], w)) begin
+          first[s] = w;
         end
       end
     end
@@ -702,6 +714,7 @@ module tag_tb;
     valid        = 1'b0;
     req          = '0;
     set_idx      = '0;
+    spread_idx   = '0;
     maint        = '0;
     maint_retire = 1'b0;
   endtask
@@ -1131,6 +1144,27 @@ module tag_tb;
     usable_ways = WAYS;
     free_trackers();
     draw_clear();
+
+    // Start way: the first hole at or above it, else the lowest hole
+    fill_ways(0, 56, 0, WAYS - 1);
+    spread_idx[1] = spread_t'(128);
+    add_draw(407, 1, 0);
+    r = make_req(OP_READ, addr++, 4);
+    lookup(r, 56, 57, "start way");
+    want(last.rcmd.rptr == {1'b1, set_t'(57), way_t'(WAYS / 2)}, "model: skew 1 start way");
+    engine_all();
+    fill_ways(0, 58, 0, WAYS - 1);
+    fill_ways(1, 59, WAYS / 2, WAYS - 1);
+    put_tag(1, 59, 0, 'h6003, 9, 503);
+    spread_idx[1] = spread_t'(255);
+    add_draw(408, 1, 0);
+    r = make_req(OP_READ, addr++, 4);
+    lookup(r, 58, 59, "start way, wrap to the lowest hole");
+    want(last.rcmd.rptr == {1'b1, set_t'(59), way_t'(1)}, "model: skew 1 way 1");
+    engine_all();
+    spread_idx = '0;
+    free_trackers();
+    draw_clear();
   endtask
 
   task automatic test_draws();
@@ -1484,6 +1518,7 @@ module tag_tb;
       addr        = $urandom_range(11, 0);
       dom         = $urandom_range(1, 0);
       usable_ways = waycnt_t'($urandom_range(WAYS, 8));
+      spread_idx  = {spread_t'($urandom), spread_t'($urandom)};
       tie_skew1   = $urandom_range(3, 0) == 0;
       r           = make_req(op_e'($urandom_range(3, 0)), 'hC000 + addr, dom);
       r.full      = $urandom_range(1, 0);
@@ -1501,6 +1536,7 @@ module tag_tb;
       end
       if (errors > 20) break;
     end
+    spread_idx = '0;
     engine_all();
     free_trackers();
     draw_clear();
