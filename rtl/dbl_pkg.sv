@@ -75,6 +75,7 @@ package dbl_pkg;
   localparam int unsigned SEQ_W       = 8;
   localparam int unsigned RSP_CNT_W   = 5;
   localparam int unsigned WAYCNT_W    = $clog2(WAYS + 1);
+  localparam int unsigned SPREAD_W    = 8;
 
   // AXI4 master
   localparam int unsigned AXI_ID_W    = 5;
@@ -111,6 +112,7 @@ package dbl_pkg;
   typedef logic [SEQ_W-1:0]      seq_t;
   typedef logic [RSP_CNT_W-1:0]  rsp_cnt_t;
   typedef logic [WAYCNT_W-1:0]   waycnt_t;
+  typedef logic [SPREAD_W-1:0]   spread_t;
 
   // ---------------------------------------------------------------------------
   // Opcodes and response status
