@@ -110,6 +110,7 @@ package dbl_tb_pkg;
     longint      done_log[$];
     longint      adm_cycle[longint];
     longint      dec_cycle[longint];
+    longint      dec_last_cycle[longint];
     longint      replay_cycle[longint];
 
     // Write round trips at the port, from AW handshake to B handshake
@@ -477,6 +478,7 @@ package dbl_tb_pkg;
       if (!inflight.exists(id)) return;
       seq = inflight[id].seq;
       if (seq != 0 && adm_cycle.exists(seq) && !dec_cycle.exists(seq)) dec_cycle[seq] = vif.cycle;
+      if (seq != 0 && adm_cycle.exists(seq)) dec_last_cycle[seq] = vif.cycle;
     endfunction
 
     function void on_rsp_beat();

@@ -431,14 +431,17 @@ endtask
 // V3: tracker wait of a partition at its minimum beside one at its maximum
 // -----------------------------------------------------------------------------
 
-// Bursts of misses of partition 1, as many as its minimum; each wait runs from
-// the request's decision to the handshake of its read address
-task v3_probe(int bursts, output longint waits[$], output int unmeasured);
+// Bursts of misses of partition 1, as many as its minimum. Each wait runs from
+// the request's last decision to the handshake of its read address, so a wait
+// for a write-back entry (interface section 8.5) before an earlier decision
+// is not counted as a wait for a tracker. Such probes are counted.
+task v3_probe(int bursts, output longint waits[$], output int unmeasured, output int wbb_waits);
   ref_req burst[$];
   ref_req r;
   longint limit;
   waits.delete();
   unmeasured = 0;
+  wbb_waits = 0;
   for (int b = 0; b < bursts; b++) begin
     burst.delete();
     for (int i = 0; i < V3_MIN; i++) begin
@@ -453,9 +456,12 @@ task v3_probe(int bursts, output longint waits[$], output int unmeasured);
         fail($sformatf("probe miss not answered: %s", burst[i].show()));
         continue;
       end
-      if (dec_cycle.exists(burst[i].seq) && trk_ar_at.exists(burst[i].addr))
-        waits.push_back(trk_ar_at[burst[i].addr] - dec_cycle[burst[i].seq]);
-      else unmeasured++;
+      if (dec_last_cycle.exists(burst[i].seq) && trk_ar_at.exists(burst[i].addr)) begin
+        waits.push_back(trk_ar_at[burst[i].addr] - dec_last_cycle[burst[i].seq]);
+        if (dec_last_cycle[burst[i].seq] != dec_cycle[burst[i].seq]) wbb_waits++;
+      end else begin
+        unmeasured++;
+      end
     end
     repeat ($urandom_range(60, 20)) @(posedge vif.clk);
   end
@@ -466,6 +472,8 @@ task test_v3_tracker_min();
   longint loaded[$];
   longint limit;
   int unmeasured;
+  int wbb_alone;
+  int wbb_loaded;
   int bursts;
   int busy_at_start;
   bring_up();
@@ -479,7 +487,7 @@ task test_v3_tracker_min();
   start_trk_port_watch();
   if (!$value$plusargs("COUNT=%d", bursts)) bursts = 24;
 
-  v3_probe(bursts, alone, unmeasured);
+  v3_probe(bursts, alone, unmeasured, wbb_alone);
   if (unmeasured > 0) fail($sformatf("%0d probe misses alone without a measured wait", unmeasured));
 
   // Partition 0 keeps as many misses open as it may hold miss entries
@@ -496,7 +504,7 @@ task test_v3_tracker_min();
   if (busy_at_start < TRACKERS - V3_MIN)
     fail($sformatf("stimulus: partition 0 holds only %0d trackers", busy_at_start));
 
-  v3_probe(bursts, loaded, unmeasured);
+  v3_probe(bursts, loaded, unmeasured, wbb_loaded);
   traffic_stop = 1;
   wait_idle(400000);
   if (unmeasured > 0) fail($sformatf("%0d probe misses under load without a measured wait", unmeasured));
@@ -507,6 +515,8 @@ task test_v3_tracker_min();
   $display("METRIC v3_tracker_wait_loaded p50 %0d p99 %0d max %0d count %0d",
            percentile(loaded, 50), percentile(loaded, 99), percentile(loaded, 100),
            loaded.size());
+  $display("METRIC v3_wbb_waits alone %0d of %0d loaded %0d of %0d", wbb_alone, alone.size(),
+           wbb_loaded, loaded.size());
   figure("ar_after_decision", percentile(alone, 100), AR_AFTER_DECISION,
          percentile(alone, 100) <= AR_AFTER_DECISION,
          "cycles from the decision to the AR of a read of an idle slice");
