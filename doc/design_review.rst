@@ -456,3 +456,120 @@ lists the findings.
      - Reworded: full-line Writes and Stashes, uncached writes and
        Clean-Invalidates take no tracker (section 8.2).
      - none, wording
+
+5. Order, Walk and Tag Port Findings
+====================================
+
+Three faults of the released slice changed the design. A Read answered from
+memory could leave before an older hit of its line, a region walk could wait
+forever beside another partition's hot line, and a read-miss stream into a
+sparsely filled tag store lost the port rate on the tag RAMs. The changed
+design was reviewed before its RTL by a reviewer who had only the
+requirements and the changed design. The response order (O rows), the walk's
+drain (W rows) and the install way (B rows) are built as fixed below. The
+table below lists the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - O1
+     - A partial Write that misses gets a read error. If its MEM_ERR answer
+       were built from the R beats, it would leave before another domain's
+       older Read hit of the line, because the order wait covers only
+       installing and uncached Reads.
+     - medium
+     - No change. A partial Write is never answered from the R beats. Its
+       own replay answers it through the data store's command order, on a
+       read error as well (interface specification, section 8.2).
+     - mshr unit testbench (a partial Write's read is not held),
+       ``mem_read_err``, ``install_read_err``: pass
+   * - O2
+     - Walker answers are dropped before the response staging queue. Counted
+       as placed, one lets the placed count pass an older hit that still
+       waits in staging, and a Read miss of the hit's line is answered from
+       memory ahead of it.
+     - medium
+     - Walker answers count in neither the queued nor the placed count.
+     - ``random_all_features`` and the order tests: pass. Assertion
+       ``a_answer_span`` in every simulation
+   * - O3
+     - The first specification text made a Read's AR wait for every
+       response of an earlier decision, which would hold it about 70 cycles
+       behind an unrelated Clean-Invalidate of a dirty line, and gave no
+       bound.
+     - medium
+     - Section 8.2 names the answers that a Read waits for and bounds the
+       wait at 41 cycles after the decision, not counting cycles with an R
+       beat. The two-cycle AR rule stands when nothing is pending.
+     - ``order_hit_before_miss``, ``order_hit_before_uncached``,
+       ``order_random_fast_memory``: pass. Assertion ``a_order_wait``
+   * - O4
+     - The rule that marks a Read as ordered was not given. Set only beside
+       the other read waits, a 5-bit difference wraps during a long
+       write-back wait and holds the AR for good.
+     - low
+     - The flag is set in any cycle in which the compare is met and is then
+       kept until the read issues.
+     - Assertions ``a_wait_ordered_kept`` and ``a_order_wait``
+   * - W1
+     - A read also waits for write-backs of its line that other domains'
+       evictions queue after its decision. With many dirty copies of the
+       line the walk's pause outlasts the first bound.
+     - medium
+     - The bound gains one write round trip for each other domain's copy,
+       ``min(255, ENTRIES) * (T_w + 16)`` (section 8.4). Letting the read
+       pass such write-backs broke the one-write-per-address rule and was
+       not taken.
+     - none, the bound is derived by hand and no test builds many copies
+   * - W2
+     - A region removed while another walk runs waits for that walk, so a
+       bound counted from the register write fails.
+     - low
+     - The bound counts from the start of the region's own walk, and a
+       waiting region does not pause its partition (section 8.4).
+     - none, wording
+   * - W3
+     - The round trips started at the AR and AW handshakes, so a slave that
+       holds ARREADY low stretches the pause past the bound.
+     - low
+     - The round trips of the bound count from the cycle in which the AR or
+       AW is presented.
+     - none, wording
+   * - W4
+     - A revision of the text let a read pass younger write-backs of its
+       line, which the RTL did not do.
+     - low
+     - The read-order rule of section 4.2 was kept unchanged.
+     - none, wording
+   * - W5
+     - The walk-start text was wrong when a lower-numbered region is removed
+       later and walked first.
+     - low
+     - Section 8.4 says when a waiting region's walk starts.
+     - none, wording
+   * - B1
+     - A proposed two-cycle wait for a partner install let a Read miss
+       retire at its last R beat before its own tag was written. A later
+       Read of the line by the same domain then finds neither a miss entry
+       nor a tag and installs a second copy.
+     - high
+     - The partner wait is not built. Measured on a prototype, it gained
+       nothing at the top level.
+     - ``sparse_miss_stream`` (full size and 128 KB) on the built RTL
+   * - B2
+     - The budget assumed that new tags spread over both skews, which holds
+       only for the random tie-break, and it left out installs whose victim
+       and new tag share a RAM. The 128 KB stream has little slack, and the
+       skew-1 mode at 8 usable ways less still.
+     - medium
+     - The start way of section 5.3 is built. The full-size stream meets the
+       port rate and the 128 KB stream does not, which is listed with its
+       cause. The skew-1 mode and 8 usable ways were not measured.
+     - ``sparse_miss_stream``: 0.500 lines per cycle at full size, 0.476 at
+       128 KB (listed)
