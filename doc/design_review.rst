@@ -523,9 +523,9 @@ table below lists the findings.
        line the walk's pause outlasts the first bound.
      - medium
      - The bound gains one write round trip for each other domain's copy,
-       ``min(255, ENTRIES) * (T_w + 16)`` (section 8.4). Letting the read
-       pass such write-backs broke the one-write-per-address rule and was
-       not taken.
+       ``min(255, ENTRIES) * (T_w + 16)`` (section 8.4). A read that
+       passed them presented its AR while a write of its line was
+       outstanding (section 4.2), so that change was not taken.
      - none, the bound is derived by hand and no test builds many copies
    * - W2
      - A region removed while another walk runs waits for that walk, so a
