@@ -139,6 +139,11 @@ function int mx_lowered();
   return (WAYS > MX_USABLE_MIN) ? $urandom_range(WAYS - 1, MX_USABLE_MIN) : WAYS;
 endfunction
 
+// Usable ways of the two lowered phases, drawn before any traffic so that the
+// slice's timing cannot move them. Only the lowest count makes the hot lines
+// conflict for certain, so phase 1 always takes it.
+int mx_phase_ways[2];
+
 // One region leaves a partition through the walker and joins another
 task mx_move_region(int from, int to);
   int region;
@@ -161,14 +166,17 @@ task mx_refresh();
   $display("cycle %0d: key refresh done", vif.cycle);
 endtask
 
-// Placement counters before the refresh and after the reset, which clear them
+// Placement counters before the refresh and after the reset, which clear them.
+// A phase that lowered the ways to the minimum must have relocated.
 task mx_counters(int phase);
   logic [31:0] value;
   apb_read(REG_CNT_CONFLICTS, value);
   $display("METRIC all_features_phase%0d_conflicts %0d", phase, value);
   apb_read(MX_CNT_ATTEMPTS, value);
   $display("METRIC all_features_phase%0d_reloc_attempts %0d", phase, value);
-  if (value == 0) fail($sformatf("stimulus: no relocation attempt in phase %0d", phase));
+  if (value == 0 && mx_phase_ways[phase-1] == MX_USABLE_MIN)
+    fail($sformatf("stimulus: no relocation attempt in phase %0d at %0d usable ways", phase,
+                   MX_USABLE_MIN));
   apb_read(REG_CNT_UNCACHED, value);
   $display("METRIC all_features_phase%0d_uncached %0d", phase, value);
   apb_read(REG_CNT_STASHES, value);
@@ -235,6 +243,8 @@ endtask
 
 task test_random_all_features();
   logic [31:0] irq;
+  mx_phase_ways[0] = MX_USABLE_MIN;
+  mx_phase_ways[1] = mx_lowered();
   bring_up();
   mx_regions = '{16'h00FF, 16'h0F00, 16'hF000};
   mx_partitions();
@@ -255,7 +265,7 @@ task test_random_all_features();
   // Ways, a region move and a key refresh under traffic
   mx_start();
   mx_gap();
-  mx_mode(mx_lowered());
+  mx_mode(mx_phase_ways[0]);
   mx_gap();
   mx_move_region(0, 1);
   mx_gap();
@@ -270,7 +280,7 @@ task test_random_all_features();
   mx_start();
   mx_regions = '{16'h00FF, 16'h0F00, 16'hF000};
   mx_partitions();
-  mx_mode(mx_lowered());
+  mx_mode(mx_phase_ways[1]);
   mx_gap();
   mx_move_region(1, 2);
   mx_gap();
