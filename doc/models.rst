@@ -352,6 +352,11 @@ Clean-Invalidate hit are not checked. Uncached service is one memory event,
 and it reserves no WBB entry. A waiting miss is handed the entry in the cycle
 it frees, so a new install cannot take it first, and walker operations are
 left to ``dbl_admit.m``.
+The data store's command queue and response buffer are not modelled, so the
+wait of a Read answered from memory for the answers of older decisions
+(interface specification, section 8.2) is checked only in simulation
+(``order_hit_before_miss``, ``order_hit_before_uncached`` and
+``order_random_fast_memory``).
 The WBB holds no data. A tracker replays one waiter at a time, so the squash
 of later replays is only in ``dbl_msg.m``. There is one partition, so the
 candidate is always ready and the stall for a missing candidate is not
