@@ -362,8 +362,10 @@ of later replays is only in ``dbl_msg.m``. There is one partition, so the
 candidate is always ready and the stall for a missing candidate is not
 reached. ``o_rcmd`` is never full. There is one set per skew, so every line
 indexes the same two sets, and the install takes the lowest invalid of the
-four ways instead of choosing a skew. ``RC_SET_DIRTY`` takes effect in the
-decision cycle.
+four ways instead of choosing a skew. The start way of the interface
+specification, section 5.3, is not modelled. It changes only which invalid
+way is taken, after the claims of older installs have been removed from the
+way vector. ``RC_SET_DIRTY`` takes effect in the decision cycle.
 
 Three miss entries with the warm starts ran past the 300 s limit in the
 earlier tracker model, during the liveness check, so three new requests in
