@@ -169,9 +169,10 @@ State             Action                                           Exit conditio
 
 ``o_refresh_busy`` is high in every state but ``S_IDLE``, and ``o_adm_stop``
 from ``S_STOP`` to ``S_DONE``. Both fall together in the cycle after
-``S_DONE``. A shadow key word written after ``S_KEY`` clears the committed
-flag, and ``S_SWAP`` then waits for the next commit with ``o_key_request``
-high. Every exit condition carries an assertion, and reset returns the
+``S_DONE``. ``o_adm_stop`` is a register loaded from the next state, which
+keeps the state decode out of the admission path. A shadow key word written
+after ``S_KEY`` clears the committed flag, and ``S_SWAP`` then waits for the
+next commit with ``o_key_request`` high. Every exit condition carries an assertion, and reset returns the
 sequencer to ``S_IDLE`` from any state.
 
 The neighbouring units must keep these rules, so that no step is passed on a

@@ -143,11 +143,20 @@ module dbl_idx_refresh
     endcase
   end
 
+  // The admission stop is registered from the next state, so it keeps its
+  // cycles and no state decode sits in front of the ingress grant.
+  logic adm_stop_r;
+  logic adm_stop_nxt;
+
+  assign adm_stop_nxt = (state_nxt != S_IDLE) && (state_nxt != S_CLEAR) && (state_nxt != S_KEY);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= S_IDLE;
+      state_r    <= S_IDLE;
+      adm_stop_r <= 1'b0;
     end else begin
-      state_r <= state_nxt;
+      state_r    <= state_nxt;
+      adm_stop_r <= adm_stop_nxt;
     end
   end
 
@@ -157,7 +166,7 @@ module dbl_idx_refresh
 
   assign o_refresh_busy   = (state_r != S_IDLE);
   assign o_key_request    = ((state_r == S_KEY) || (state_r == S_SWAP)) && !i_shadow_committed;
-  assign o_adm_stop       = (state_r != S_IDLE) && (state_r != S_CLEAR) && (state_r != S_KEY);
+  assign o_adm_stop       = adm_stop_r;
   assign o_walk_all       = (state_r == S_WALK_START) && !i_walk_busy;
   assign o_swap           = (state_r == S_SWAP) && i_shadow_committed;
   assign o_conflict_clear = o_swap;
@@ -231,6 +240,11 @@ module dbl_idx_refresh
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_refresh_done |=> !o_refresh_busy && !o_adm_stop)
   else $error("dbl_idx_refresh: busy or stop held after the refresh event");
+
+  a_adm_stop_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adm_stop == ((state_r != S_IDLE) && (state_r != S_CLEAR) && (state_r != S_KEY)))
+  else $error("dbl_idx_refresh: admission stop out of step with the state");
 
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r <= S_DONE)
