@@ -1159,7 +1159,18 @@ head is not blocked by the same-address order, it is below its entry limit
 and neither ``i_part_hold`` nor ``i_adm_stop`` applies to it. A waiting
 partition that holds grants is passed over by fewer than ``PARTITIONS``
 shared grants made while it is eligible, which ``a_bypass_bound`` of
-``dbl_ingress_arb`` checks. Eligibility is registered one cycle ahead, so an
+``dbl_ingress_arb`` checks.
+
+The search takes the eligible partitions in this order: those with grants
+left at or after the search start, the others with grants left, the rest at or
+after the start, and then the rest, each group by partition number. The order
+depends on registers only, so ``dbl_ingress_arb`` forms it as a matrix of
+partition pairs ahead of eligibility, and a grant is one masked reduction of
+the eligible partitions (``a_pick_order`` compares it with four lowest-first
+searches). The same-address blocked bit of each queue head is a register of
+``dbl_ingress_queue``, loaded from the head that the partition has in the
+next cycle (``a_head_blocked``). The response room and its flags are formed
+for each kind of grant and selected by it. Eligibility is registered one cycle ahead, so an
 entry return takes effect one cycle late and a change of a maximum two
 cycles late. Apart from the quota rule of the interface specification,
 admission grants only while at least one entry is free, so a minimum raised

@@ -52,16 +52,6 @@ module dbl_ingress_arb
   typedef logic [PARTITIONS-1:0] part_vec_t;
 
   // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-
-  function automatic part_vec_t lowest_part(part_vec_t vec);
-    for (int p = 0; p < PARTITIONS; p++) begin
-      lowest_part[p] = vec[p] && !(|(vec & part_vec_t'((1 << p) - 1)));
-    end
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
 
@@ -98,21 +88,24 @@ module dbl_ingress_arb
     for (int k = 1; k <= 4; k++) room_least[k] = room_base >= ROOM_W'(k);
   end
 
-  always_comb begin
-    if (!grant_one && !grant_two) begin
-      room_nxt      = room_base;
-      room_one_pick = room_least[1];
-      room_two_pick = room_least[2];
-    end else if (grant_two) begin
-      room_nxt      = room_base - ROOM_W'(2);
-      room_one_pick = room_least[3];
-      room_two_pick = room_least[4];
-    end else begin
-      room_nxt      = room_base - ROOM_W'(1);
-      room_one_pick = room_least[2];
-      room_two_pick = room_least[3];
-    end
-  end
+  // The select is an AND-OR, because a mux of the three differences lets
+  // synthesis share one subtractor and put the grant on its carry chain.
+  logic [ROOM_W-1:0] room_less_one;
+  logic [ROOM_W-1:0] room_less_two;
+  logic              grant_none;
+
+  assign room_less_one = room_base - ROOM_W'(1);
+  assign room_less_two = room_base - ROOM_W'(2);
+  assign grant_none = !grant_one && !grant_two;
+
+  assign room_nxt = ({ROOM_W{grant_none}} & room_base) |
+                    ({ROOM_W{grant_one}} & room_less_one) |
+                    ({ROOM_W{grant_two}} & room_less_two);
+
+  assign room_one_pick = (grant_none && room_least[1]) || (grant_one && room_least[2]) ||
+                         (grant_two && room_least[3]);
+  assign room_two_pick = (grant_none && room_least[2]) || (grant_one && room_least[3]) ||
+                         (grant_two && room_least[4]);
 
   // The room flags are registered to keep the compare out of the arbiter
   always_ff @(posedge i_clk) begin
@@ -150,31 +143,39 @@ module dbl_ingress_arb
   // ---------------------------------------------------------------------------
 
   part_vec_t with_tokens;
-  part_vec_t tokens_upper;
-  part_vec_t eligible_upper;
+  part_vec_t has_tokens;
   logic      any_tokens;
   logic      grant_enable;
 
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
-      with_tokens[p] = eligible[p] && (tokens_r[p] != 4'd0);
+      has_tokens[p]  = tokens_r[p] != 4'd0;
+      with_tokens[p] = eligible[p] && has_tokens[p];
     end
   end
 
-  assign tokens_upper   = with_tokens & after_mask_r;
-  assign eligible_upper = eligible & after_mask_r;
-  assign any_tokens     = |with_tokens;
+  assign any_tokens = |with_tokens;
 
-  // Four picks in parallel, then the first nonempty one
+  // The pick order depends on registers only, so it is formed as a matrix
+  // of partition pairs ahead of eligibility, and the grant is one masked
+  // reduction deep.
+  logic      [PARTITIONS-1:0][1:0] pick_class;
+  part_vec_t                       pick_before[PARTITIONS];
+
   always_comb begin
-    if (|tokens_upper) begin
-      grant_onehot = lowest_part(tokens_upper);
-    end else if (any_tokens) begin
-      grant_onehot = lowest_part(with_tokens);
-    end else if (|eligible_upper) begin
-      grant_onehot = lowest_part(eligible_upper);
-    end else begin
-      grant_onehot = lowest_part(eligible);
+    for (int p = 0; p < PARTITIONS; p++) begin
+      pick_class[p] = {!has_tokens[p], !after_mask_r[p]};
+    end
+
+    for (int p = 0; p < PARTITIONS; p++) begin
+      for (int q = 0; q < PARTITIONS; q++) begin
+        pick_before[p][q] = (pick_class[q] < pick_class[p]) ||
+                            ((pick_class[q] == pick_class[p]) && (q < p));
+      end
+    end
+
+    for (int p = 0; p < PARTITIONS; p++) begin
+      grant_onehot[p] = eligible[p] && !(|(eligible & pick_before[p]));
     end
   end
 
@@ -281,6 +282,35 @@ module dbl_ingress_arb
   a_room_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (grant_one || grant_two) == grant_new && (grant_two == (grant_new && grant_read)));
+
+  // Reference pick, four searches and the first nonempty one
+  function automatic part_vec_t lowest_part(part_vec_t vec);
+    for (int p = 0; p < PARTITIONS; p++) begin
+      lowest_part[p] = vec[p] && !(|(vec & part_vec_t'((1 << p) - 1)));
+    end
+  endfunction
+
+  part_vec_t tokens_upper;
+  part_vec_t eligible_upper;
+  part_vec_t pick_reference;
+
+  assign tokens_upper   = with_tokens & after_mask_r;
+  assign eligible_upper = eligible & after_mask_r;
+
+  always_comb begin
+    if (|tokens_upper) begin
+      pick_reference = lowest_part(tokens_upper);
+    end else if (any_tokens) begin
+      pick_reference = lowest_part(with_tokens);
+    end else if (|eligible_upper) begin
+      pick_reference = lowest_part(eligible_upper);
+    end else begin
+      pick_reference = lowest_part(eligible);
+    end
+  end
+
+  a_pick_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_onehot == pick_reference);
 
   a_grant_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> $onehot(

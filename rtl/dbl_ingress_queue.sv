@@ -148,19 +148,18 @@ module dbl_ingress_queue
 
   // The successor of each head is decoded from registers, so the late grant
   // only selects the slot it releases.
+  part_vec_t head_succ_valid;
+  slot_t     head_succ_slot  [PARTITIONS];
   slot_vec_t head_succ_onehot[PARTITIONS];
 
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
-      logic  succ_valid;
-      slot_t succ_slot;
-
-      succ_valid = |(head_onehot_r[p] & succ_valid_r);
-      succ_slot  = '0;
+      head_succ_valid[p] = |(head_onehot_r[p] & succ_valid_r);
+      head_succ_slot[p]  = '0;
       for (int s = 0; s < POOL_SLOTS; s++) begin
-        succ_slot |= slot_succ_r[s] & {SLOT_W{head_onehot_r[p][s]}};
+        head_succ_slot[p] |= slot_succ_r[s] & {SLOT_W{head_onehot_r[p][s]}};
       end
-      head_succ_onehot[p] = succ_valid ? decode_slot(succ_slot) : '0;
+      head_succ_onehot[p] = head_succ_valid[p] ? decode_slot(head_succ_slot[p]) : '0;
     end
   end
 
@@ -282,14 +281,90 @@ module dbl_ingress_queue
   end
 
   // ---------------------------------------------------------------------------
+  // Head blocked flags
+  // ---------------------------------------------------------------------------
+
+  // Each head's blocked bit is registered from the head it will have next,
+  // because the reduction over the slots would otherwise sit in front of the
+  // arbiter. The three candidates (the head, its next slot and the accepted
+  // beat) are looked up from registers, and the late grant only removes the
+  // bit of a successor it releases and selects the candidate.
+  part_vec_t head_blocked_r;
+  part_vec_t head_blocked_nxt;
+  slot_t     next_slot         [PARTITIONS];
+  part_vec_t head_unblock;
+  part_vec_t next_unblock;
+  logic      beat_unblock;
+  part_vec_t head_hold_blocked;
+  part_vec_t next_blocked;
+  logic      beat_blocked;
+  part_vec_t load_beat;
+
+  always_comb begin
+    beat_unblock = 1'b0;
+    for (int q = 0; q < PARTITIONS; q++) begin
+      beat_unblock |= grant_new[q] && head_succ_valid[q] && (head_succ_slot[q] == i_beat_slot);
+    end
+
+    for (int p = 0; p < PARTITIONS; p++) begin
+      next_slot[p]    = slot_next_r[queue_head_r[p]];
+      head_unblock[p] = 1'b0;
+      next_unblock[p] = 1'b0;
+      for (int q = 0; q < PARTITIONS; q++) begin
+        head_unblock[p] |= grant_new[q] && head_succ_valid[q] &&
+                           (head_succ_slot[q] == queue_head_r[p]);
+        next_unblock[p] |= grant_new[q] && head_succ_valid[q] &&
+                           (head_succ_slot[q] == next_slot[p]);
+      end
+    end
+  end
+
+  // A slot allocated in this cycle takes the link bit, as in blocked_r
+  always_comb begin
+    if (i_first && (i_alloc_slot == i_beat_slot)) begin
+      beat_blocked = link;
+    end else begin
+      beat_blocked = blocked_r[i_beat_slot] && !beat_unblock;
+    end
+
+    for (int p = 0; p < PARTITIONS; p++) begin
+      if (i_first && (i_alloc_slot == queue_head_r[p])) begin
+        head_hold_blocked[p] = link;
+      end else begin
+        head_hold_blocked[p] = head_blocked_r[p] && !head_unblock[p];
+      end
+
+      if (i_first && (i_alloc_slot == next_slot[p])) begin
+        next_blocked[p] = link;
+      end else begin
+        next_blocked[p] = blocked_r[next_slot[p]] && !next_unblock[p];
+      end
+
+      load_beat[p] = !queue_valid_r[p] || (grant_new[p] && head_is_tail[p]);
+
+      if (load_beat[p]) begin
+        head_blocked_nxt[p] = beat_blocked;
+      end else if (grant_new[p]) begin
+        head_blocked_nxt[p] = next_blocked[p];
+      end else begin
+        head_blocked_nxt[p] = head_hold_blocked[p];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_blocked_r <= '0;
+    end else begin
+      head_blocked_r <= head_blocked_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    for (int p = 0; p < PARTITIONS; p++) begin
-      o_head_blocked[p] = |(head_onehot_r[p] & blocked_r);
-    end
-  end
+  assign o_head_blocked      = head_blocked_r;
 
   assign o_queue_valid       = queue_valid_r;
   assign o_head_read         = head_read_r;
@@ -304,10 +379,12 @@ module dbl_ingress_queue
 `ifndef SYNTHESIS
   logic      heads_match;
   part_vec_t valid_read;
+  part_vec_t head_blocked_slots;
 
   always_comb begin
     heads_match = 1'b1;
     for (int p = 0; p < PARTITIONS; p++) begin
+      head_blocked_slots[p] = |(head_onehot_r[p] & blocked_r);
       if (queue_valid_r[p] && (head_onehot_r[p] != decode_slot(queue_head_r[p]))) begin
         heads_match = 1'b0;
       end
@@ -325,6 +402,9 @@ module dbl_ingress_queue
 
   a_head_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) heads_match);
+
+  a_head_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_blocked_r == head_blocked_slots);
 
   a_head_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_read_r & queue_valid_r) == valid_read);
