@@ -21,7 +21,8 @@ module dbl_mshr_chain
   input  logic [MISS_ENTRIES-1:0]              i_push_front,
   input  slot_t                            i_push_front_slot,
   input  logic                             i_prepend_valid,
-  input  ent_t                             i_prepend_ent,
+  input  logic                             i_prepend_read,
+  input  ent_t                             i_read_ent,
   input  logic                             i_handoff_valid,
   input  ent_t                             i_handoff_ent,
   input  logic [MISS_ENTRIES-1:0][1:0]         i_gen,
@@ -121,13 +122,20 @@ module dbl_mshr_chain
 
   logic                    link_append;
   slot_t                   link_append_idx;
+  slot_t                   link_read_val;
+  slot_t                   link_handoff_val;
   slot_t                   link_prepend_val;
 
   // The own slot's link is written whenever a partial write's read beat is
   // presented, to keep the late beat handshake off the link array. The slot is
   // in no chain until it is pushed, so only the write of the push cycle is read.
-  assign link_prepend_val = (dec_merge[i_prepend_ent] && !chain_r[i_prepend_ent]) ?
-                            i_dec_slot : head_r[i_prepend_ent];
+  // The value is formed for the beat's entry and the hand-off's entry apart,
+  // and the beat's kind only selects, because a hand-off waits on that kind.
+  assign link_read_val    = (dec_merge[i_read_ent] && !chain_r[i_read_ent]) ?
+                            i_dec_slot : head_r[i_read_ent];
+  assign link_handoff_val = (dec_merge[i_handoff_ent] && !chain_r[i_handoff_ent]) ?
+                            i_dec_slot : head_r[i_handoff_ent];
+  assign link_prepend_val = i_prepend_read ? link_read_val : link_handoff_val;
 
   always_comb begin
     slot_t head_mid;
@@ -294,7 +302,7 @@ module dbl_mshr_chain
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_push_front != '0) |-> $onehot(
       i_push_front
-  ) && i_prepend_valid && i_push_front[i_prepend_ent])
+  ) && i_prepend_valid && i_push_front[i_prepend_read ? i_read_ent : i_handoff_ent])
   else $error("dbl_mshr_chain: push to the front without its link write");
 
   a_replay_stable :

@@ -362,9 +362,11 @@ module dbl_mshr_ent
   logic                    cmd_to_wb;
   ent_t                    rel_ent_r;
 
+  // A replay primary arrives only in P_REPLAY, so the read request takes no
+  // term of the decision, which would reach every phase through the AR pick
   always_comb begin
     for (int t = 0; t < MISS_ENTRIES; t++) begin
-      read_go[t]    = active_r[t] && (phase_r[t] == P_WAIT) && !dec_primary[t]
+      read_go[t]    = active_r[t] && (phase_r[t] == P_WAIT)
                    && ((kind_r[t] == K_READ_FILL) || (kind_r[t] == K_READ_UNC)
                     || (kind_r[t] == K_WR_PART))
                    && read_resolved[t] && wbb_clear[t] && !victim_wait_r[t] && !wait_err_r[t];
@@ -560,7 +562,6 @@ module dbl_mshr_ent
       .i_retire_ent      (retire_ent),
       .o_replay_start    (replay_start),
       .o_push_front      (push_front),
-      .o_push_front_slot (push_front_slot),
       .o_active          (active_r),
       .o_phase           (phase_r),
       .o_kind            (kind_r),
@@ -598,14 +599,14 @@ module dbl_mshr_ent
 
   logic                    prepend_read;
   logic                    prepend_valid;
-  ent_t                    prepend_ent;
 
   // A handed-off entry puts its own slot at the front of its chain, in a
-  // cycle in which no partial write's read beat uses the link port
-  assign prepend_read  = i_r_valid && (kind_r[i_r_ent] == K_WR_PART);
-  assign o_handoff_ok  = !prepend_read;
-  assign prepend_valid = prepend_read || i_handoff_valid;
-  assign prepend_ent   = i_handoff_valid ? i_handoff_ent : i_r_ent;
+  // cycle in which no partial write's read beat uses the link port. The beat's
+  // kind selects the entry, not the hand-off, which is formed from that kind.
+  assign prepend_read    = i_r_valid && (kind_r[i_r_ent] == K_WR_PART);
+  assign o_handoff_ok    = !prepend_read;
+  assign prepend_valid   = prepend_read || i_handoff_valid;
+  assign push_front_slot = prepend_read ? slot_r[i_r_ent] : slot_r[i_handoff_ent];
 
   dbl_mshr_chain u_chain (
       .i_clk             (i_clk),
@@ -619,7 +620,8 @@ module dbl_mshr_ent
       .i_push_front      (push_front),
       .i_push_front_slot (push_front_slot),
       .i_prepend_valid   (prepend_valid),
-      .i_prepend_ent     (prepend_ent),
+      .i_prepend_read    (prepend_read),
+      .i_read_ent        (i_r_ent),
       .i_handoff_valid   (i_handoff_valid),
       .i_handoff_ent     (i_handoff_ent),
       .i_gen             (gen_r),
@@ -733,6 +735,16 @@ module dbl_mshr_ent
     |=> active_r[$past(i_wbb_new_ent)]
         && (i_wbb_addr[$past(i_wbb_new_idx)] == addr_r[$past(i_wbb_new_ent)]))
   else $error("dbl_mshr_ent: owned write-back entry of another address");
+
+  // The read request and the link write rely on these two
+  a_primary_replaying :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (dec_primary != '0) |-> (dec_primary & ~replaying) == '0)
+  else $error("dbl_mshr_ent: replay primary for an entry that does not replay");
+
+  a_handoff_no_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_handoff_valid |-> !prepend_read)
+  else $error("dbl_mshr_ent: hand-off in the cycle of a partial write's beat");
 
   a_rbeat_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

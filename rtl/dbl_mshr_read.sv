@@ -154,10 +154,11 @@ module dbl_mshr_read
   quota_set_t [PARTITIONS-1:0] set_own;
   quota_set_t [PARTITIONS-1:0] set_other_at;
   quota_set_t [PARTITIONS-1:0] set_other_above;
+  quota_set_t [PARTITIONS-1:0] set_free;
   quota_set_t [PARTITIONS-1:0] set_nxt;
   logic       [PARTITIONS-1:0] free_part_vec;
   logic                        free_at_min;
-  logic       [PARTITIONS-1:0] bind_below;
+  logic       [PARTITIONS-1:0] bind_below_free;
   part_t                       free_part;
   logic       [PARTITIONS-1:0] quota_nxt;
   logic       [PARTITIONS-1:0] quota_self_nxt;
@@ -230,24 +231,28 @@ module dbl_mshr_read
     end
 
     // Late select by the free
+    //
+    // The free flag comes from the read data handshake, which waits on the
+    // data store's ready for the beat in the register. The freed partition is
+    // therefore decoded from the tracker alone, and the flag only picks
+    // between the two finished versions at the register input.
     free_part     = bound_part_r[i_free_trk];
-    free_part_vec = i_free_valid ? PARTITIONS'(1) << free_part : '0;
+    free_part_vec = PARTITIONS'(1) << free_part;
     free_at_min   = |(free_part_vec & at_min);
     for (int p = 0; p < PARTITIONS; p++) begin
-      if (!i_free_valid) begin
-        set_nxt[p] = set_none[p];
-      end else if (free_part_vec[p]) begin
-        set_nxt[p] = set_own[p];
+      if (free_part_vec[p]) begin
+        set_free[p] = set_own[p];
       end else if (free_at_min) begin
-        set_nxt[p] = set_other_at[p];
+        set_free[p] = set_other_at[p];
       end else begin
-        set_nxt[p] = set_other_above[p];
+        set_free[p] = set_other_above[p];
       end
+      set_nxt[p]         = i_free_valid ? set_free[p] : set_none[p];
       quota_nxt[p]       = set_nxt[p].plain;
       quota_self_nxt[p]  = set_nxt[p].self;
       quota_below_nxt[p] = set_nxt[p].below;
       quota_above_nxt[p] = set_nxt[p].above;
-      bind_below[p]      = free_part_vec[p] ? at_min[p] : below_min[p];
+      bind_below_free[p] = free_part_vec[p] ? at_min[p] : below_min[p];
     end
 
     quota = quota_r;
@@ -460,7 +465,7 @@ module dbl_mshr_read
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
       held_up[p]   = ar_load && pick_part_vec[p];
-      held_down[p] = free_part_vec[p];
+      held_down[p] = i_free_valid && free_part_vec[p];
       if (held_up[p] && !held_down[p]) begin
         held_nxt[p] = held_r[p] + count_t'(1);
       end else if (held_down[p] && !held_up[p]) begin
@@ -504,7 +509,8 @@ module dbl_mshr_read
       quota_above_r <= quota_above_nxt;
       bind_r        <= ar_load;
       bind_part_r   <= pick_part;
-      bind_below_r  <= |(pick_part_vec & bind_below);
+      bind_below_r  <= i_free_valid ? |(pick_part_vec & bind_below_free) :
+                                      |(pick_part_vec & below_min);
       o_rd_err      <= r_last && r_err_any;
       for (int e = 0; e < MISS_ENTRIES; e++) begin
         older_r[e] <= older_nxt[e];

@@ -68,7 +68,6 @@ module dbl_mshr_step
     // Replay starts
     output logic  [MISS_ENTRIES-1:0] o_replay_start,
     output logic  [MISS_ENTRIES-1:0] o_push_front,
-    output slot_t                    o_push_front_slot,
 
     // Entry state
     output logic       [MISS_ENTRIES-1:0]      o_active,
@@ -190,9 +189,8 @@ module dbl_mshr_step
     logic last_beat;
     logic entry_err;
 
-    last_beat         = 1'b0;
-    entry_err         = 1'b0;
-    o_push_front_slot = i_handoff_valid ? slot_r[i_handoff_ent] : slot_r[i_r_ent];
+    last_beat = 1'b0;
+    entry_err = 1'b0;
 
     for (int t = 0; t < MISS_ENTRIES; t++) begin
       active_nxt[t]      = active_r[t];
