@@ -857,6 +857,9 @@ order allows it:
 * An entry whose waits are met in this cycle (its victim resolved by this
   cycle's pulse) takes part only in a lowest-index pick among the entering
   entries, and that pick is used when no entry of the set passes the quota.
+* The read request of an entry takes no field of the decision in the same
+  cycle. A replay primary arrives only while its entry replays
+  (``a_primary_replaying``), never in ``P_WAIT``.
 * Each entry reads its partition's flag from the four registered quota
   vectors, and the bind of the previous cycle selects among the four
   results.
@@ -882,8 +885,11 @@ below and from above the binding partition's minimum. After a bind the
 registered partition of that bind selects among them. A free in the previous
 cycle is counted before the registers. Each of the four tests is computed
 for no free, for a free in its own partition, and for a free in another
-partition at or below its minimum or above it, and the free tracker's
-partition selects at the register input. The test in use is thus exactly
+partition at or below its minimum or above it. The free tracker's partition
+selects among the three free cases whatever the handshake, and the free flag
+only chooses between that result and the no-free case at the register input,
+because the flag follows the data store's ready for the beat in the read data
+register. The test in use is thus exactly
 the rule on the current counts (``a_quota_exact``), except in the cycle after
 a change of the limits. A partition below its minimum is never held off by
 the binds of other partitions while a tracker is free.
@@ -1277,7 +1283,9 @@ returned. A partial-write primary replays its own slot first, from the head of
 its chain. The link of that slot is written in every cycle in which one of its
 read beats is presented, before the data store takes the beat, so the beat
 handshake does not reach the link array. A hand-off uses the same link write
-port, so it waits for a cycle without such a beat. Waiters replay with ``err`` whenever
+port, so it waits for a cycle without such a beat. The written slot and link
+are formed for the beat's entry and for the handed entry apart, and the kind
+of the beat selects between them (``a_handoff_no_beat``). Waiters replay with ``err`` whenever
 the primary was answered MEM_ERR, and an installed data entry is released
 before they replay. An uncached write takes a WBB entry only in a cycle
 without an install-engine allocation. An entry counts only victim entries of
