@@ -108,7 +108,7 @@ The table below lists the findings.
      - All-dirty misses are limited to about 0.25 lines per cycle.
      - medium
      - The limit is stated.
-     - ``dirty_miss_stream`` (128 KB, seed 1): 0.188 lines per cycle
+     - ``dirty_miss_stream`` (128 KB, seed 1): 0.193 lines per cycle
        against 0.198, listed as a known issue
    * - R13
      - Four rounds per index stage do not fit the clock.
@@ -144,7 +144,7 @@ The table below lists the findings.
      - A request that needs a write-back entry reserves it at its decision
        and waits in its miss entry when none is free, so the decision stage
        is never held (interface specification, section 8.5).
-     - ``isolation_with_writes`` (128 KB, seed 1): p99 hit latency 62
+     - ``isolation_with_writes`` (128 KB, seed 1): p99 hit latency 64
        cycles against 8 alone, listed as a known issue
    * - S5
      - A tenant that keeps one hot line busy stops the region walker from
@@ -223,7 +223,7 @@ The table below lists the findings.
        section 8.5).
      - ``t3_wbb_wait_bound``: every request that waits is granted its
        replay. At the formal size, seed 2, all 298 waits meet the bound of
-       section 8.5 and the run passes. At 128 KB, seed 1, 11 of 1,484 waits
+       section 8.5 and the run passes. At 128 KB, seed 1, 9 of 1,484 waits
        exceed it by up to 2 cycles (455 against 453), listed
    * - T4
      - Requests waiting to retry keep their response room, so a partition
@@ -232,7 +232,7 @@ The table below lists the findings.
      - Planned with trackers charged at the decision, not built. No request
        retries in this release, and a request waits for a credit in its
        queue without room.
-     - ``t4_retry_isolation`` (128 KB, seed 1): p99 hit latency 34 cycles
+     - ``t4_retry_isolation`` (128 KB, seed 1): p99 hit latency 30 cycles
        against 10 alone, listed as a known issue
    * - T5
      - At 0.5 misses a cycle each clean-victim miss takes one lookup and one
@@ -244,7 +244,8 @@ The table below lists the findings.
        retry (section 3). Memory actions start on resolved victims and a
        tracker without waiters retires with its last R beat, and the budget
        is measured in design section 8.
-     - ``t5_miss_budget`` (128 KB, seed 1): 0.486 lines per cycle, listed
+     - ``t5_miss_budget`` (128 KB, seed 1): less than 0.0005 below 0.5 lines
+       per cycle, listed
        as a known issue. ``miss_stream`` (full size, seed 1): 0.500,
        passes
 
@@ -357,7 +358,8 @@ The table below lists the findings.
        empties the front end while trackers free.
      - medium
      - Open, with U10.
-     - ``t5_miss_budget`` (128 KB, seed 1): 0.486 lines per cycle, listed
+     - ``t5_miss_budget`` (128 KB, seed 1): less than 0.0005 below 0.5 lines
+       per cycle, listed
    * - U12
      - A quota or reservation flag that includes the decision of the same
        cycle forms a combinational loop, and a fill error meets a parked
@@ -417,11 +419,11 @@ lists the findings.
        rule as at admission, and the minimums sum to at most the trackers
        less one (interface specification, section 8.2).
      - ``v3_tracker_min`` (formal size, seed 1, and 128 KB, seed 2): the
-       tracker rule holds at every AR, but an idle read presents its AR 4
-       cycles after its registered decision output, where the test allows
-       2, listed at both. At the formal size a read of the partition at its
-       minimum waits up to 17 cycles from its decision to its AR, against 4
-       alone and a bound of 12, also listed. Formal:
+       tracker rule holds at every AR, and a read of the partition at its
+       minimum presents its AR within 4 cycles of the decision that
+       installs it at the formal size and 5 at 128 KB, against a bound of
+       12. An idle read presents its AR 3 to 4 cycles after its registered
+       decision output, where the test allows 2, listed at both. Formal:
        ``a_quota_no_starve`` proved by induction on the read issue unit at
        the formal size (``quota_starve``)
    * - V4
@@ -446,8 +448,8 @@ lists the findings.
      - The specification states the all-dirty rate as ``WBB_ENTRIES /
        (T_w + 16)``, 0.198 lines per cycle at a write round trip of 65
        cycles (section 10).
-     - ``dirty_miss_stream`` (128 KB, seed 1): 0.188 lines per cycle,
-       listed. An entry is held about 85 cycles from its hand-off to its B
+     - ``dirty_miss_stream`` (128 KB, seed 1): 0.193 lines per cycle,
+       listed. An entry is held about 83 cycles from its hand-off to its B
        response, against the 81 of the specification.
    * - V6
      - The plan said that writes never take a tracker, which contradicts
