@@ -245,9 +245,8 @@ The table below lists the findings.
        tracker without waiters retires with its last R beat, and the budget
        is measured in design section 8.
      - ``t5_miss_budget`` (128 KB, seed 1): less than 0.0005 below 0.5 lines
-       per cycle, listed
-       as a known issue. ``miss_stream`` (full size, seed 1): 0.500,
-       passes
+       per cycle, listed as a known issue. ``miss_stream`` (full size, seed
+       1): 0.500, passes
 
 3. Retry Design Findings
 ========================
