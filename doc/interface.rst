@@ -653,10 +653,10 @@ waiting for a write-back entry, section 8.5) counts as a miss, and its later
 replay is not counted again. A malformed request counts in neither, and
 ``CNT_STASHES`` counts well-formed Stash requests only. ``CNT_INSTALLS``,
 ``CNT_UNCACHED`` and ``CNT_CONFLICTS`` count every install, uncached service
-and conflict, including those of a waiter that misses on replay. ``CNT_CONFLICTS`` is cleared by a key
-swap. ``CNT_DOMAIN_CONFLICTS[d]`` counts the conflict events of installs by
-domain ``d`` since reset and is cleared by the RAM clear. A read of it takes up
-to four wait states.
+and conflict, including those of a waiter that misses on replay.
+``CNT_CONFLICTS`` is cleared by a key swap. ``CNT_DOMAIN_CONFLICTS[d]``
+counts the conflict events of installs by domain ``d`` since reset and is
+cleared by the RAM clear. A read of it takes up to four wait states.
 
 7.1 Field definitions
 ---------------------
