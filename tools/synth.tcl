@@ -5,7 +5,8 @@
 
 # Inputs come from the environment, set by the Makefile:
 #   SYN_TOP, SYN_FLIST, SYN_SDC, SYN_OUT, SYN_LIBS (macros last), SYN_DONT_USE,
-#   SYN_UNITS (instance names, empty when a unit is the top), SYN_THREADS
+#   SYN_UNITS (instance names, empty when a unit is the top), SYN_THREADS,
+#   and optionally SYN_STAGES and SYN_BLACKBOXES
 
 proc env_value {name} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
@@ -61,6 +62,13 @@ close $list_file
 set read_args [list -top $top]
 foreach name $defines {
   lappend read_args -define $name
+}
+
+# Modules kept as black boxes, when SYN_BLACKBOXES names some
+if {[info exists ::env(SYN_BLACKBOXES)]} {
+  foreach module $::env(SYN_BLACKBOXES) {
+    lappend read_args -blackbox $module
+  }
 }
 read_rtl {*}$read_args {*}$sources
 set_reset_inputs i_rst_n

@@ -79,3 +79,10 @@ EQ_RUN         = python3 tools/eqcheck_run.py
 GLS_CMD        = poppy sim --timescale 1ns/1ps -nospecify -f dv/gls/dbl_gls.f \
                  -f dv/macros/dbl_macros.f $(addprefix -v ,$(GLS_CELLS)) $(1) \
                  --top dbl_tb --seed $(2) $(3)
+
+# ------------------------------------------------------------------------------
+# Timing without layout
+# ------------------------------------------------------------------------------
+
+# Runs an OpenROAD Tcl script on netlists, for the port budgets
+TIMING_CMD     = $(OPENROAD_EXE) -no_init -exit
