@@ -305,6 +305,72 @@ cp $(PNR_BUILD)/$(1)/reports/$(PLATFORM)/$(1)/base/6_signoff.rpt $$keep/
 endef
 
 # ------------------------------------------------------------------------------
+# Port budgets
+# ------------------------------------------------------------------------------
+
+# The ports between units are budgeted from a timing run of the seven units,
+# each synthesized alone without budgets, under a top that connects them as
+# the slice does. syn/port_budgets.tcl writes syn/budgets/NAME.sdc, which
+# dbl_top.sdc reads when NAME is the design.
+BUDGET_BUILD := $(BUILD)/budgets
+
+.PHONY: budgets
+
+budgets: $(addprefix budget-syn-,$(PNR_UNITS)) budget-syn-top
+	@echo "budgets: timing, see $(BUDGET_BUILD)/budgets.log"
+	@BUDGET_BUILD=$(BUDGET_BUILD) BUDGET_UNITS="$(PNR_UNITS)" BUDGET_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" \
+	  $(TIMING_CMD) syn/port_budgets.tcl > $(BUDGET_BUILD)/budgets.log 2>&1 || \
+	  { tail -20 $(BUDGET_BUILD)/budgets.log; echo "budgets: FAIL, see $(BUDGET_BUILD)/budgets.log"; exit 1; }
+	@grep '^budgets:' $(BUDGET_BUILD)/budgets.log
+
+budget-syn-%: export PORT_BUDGETS = 0
+budget-syn-%: FORCE
+	$(call synthesize,$(LAYOUT_LIST),$(BUDGET_BUILD)/$*,$*,,0)
+
+# The top alone, with every unit a black box
+budget-syn-top: export PORT_BUDGETS = 0
+budget-syn-top: export SYN_BLACKBOXES = $(PNR_UNITS)
+budget-syn-top: FORCE
+	@rm -rf $(BUDGET_BUILD)/$(TOP) && mkdir -p $(BUDGET_BUILD)/$(TOP)
+	@SYN_TOP=$(TOP) SYN_FLIST=$(LAYOUT_LIST) SYN_SDC=syn/dbl_top.sdc SYN_OUT=$(BUDGET_BUILD)/$(TOP) \
+	  SYN_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(SYNTH_DONT_USE)" \
+	  SYN_UNITS="" SYN_THREADS=$(THREADS) PRE_PLACEMENT=1 \
+	  $(SYNTH_CMD) > $(BUDGET_BUILD)/$(TOP)/synth.log 2>&1 || \
+	  { tail -20 $(BUDGET_BUILD)/$(TOP)/synth.log; echo "budgets: FAIL, top synthesis stopped"; exit 1; }
+	@test -s $(BUDGET_BUILD)/$(TOP)/$(TOP).v || { echo "budgets: FAIL, no top netlist"; exit 1; }
+
+# Timing of the routed units together at each corner, from the netlists and
+# extracted wires kept in build/pnr/NAME/signoff and the top of make budgets.
+# The top adds no wires, and its clock tree is taken to balance the unit
+# trees. The target fails on negative slack at the inputs that one unit takes
+# from another, and gives the worst slack of the whole slice as well. Outside
+# CI.
+ASSEMBLY    := $(BUILD)/assembly
+FAST_LIBS   := $(subst _SS_,_FF_,$(SLOW_LIBS))
+
+.PHONY: pnr-assembly
+
+pnr-assembly:
+	@mkdir -p $(ASSEMBLY)
+	@test -s $(BUDGET_BUILD)/$(TOP)/$(TOP).v || \
+	  { echo "pnr-assembly: FAIL, no top netlist in $(BUDGET_BUILD)/$(TOP), run make budgets"; exit 1; }
+	@status=0; \
+	for corner in WC BC; do \
+	  if [ $$corner = WC ]; then libs="$(SLOW_LIBS) $(MACRO_LIBS)"; else libs="$(FAST_LIBS) $(MACRO_LIBS)"; fi; \
+	  log=$(ASSEMBLY)/$$corner.log; start=$$(date +%s); \
+	  ASSEMBLY_CORNER=$$corner ASSEMBLY_UNITS="$(PNR_UNITS)" ASSEMBLY_LAYOUTS=$(PNR_BUILD) \
+	  ASSEMBLY_TOP=$(BUDGET_BUILD)/$(TOP)/$(TOP).v ASSEMBLY_LIBS="$$libs" \
+	    $(TIMING_CMD) syn/assembled_timing.tcl > $$log 2>&1 || \
+	    { tail -5 $$log; echo "pnr-assembly $$corner: FAIL, see $$log"; status=1; continue; }; \
+	  grep -E '^(setup|hold) worst|^crossing' $$log | sed "s/^/pnr-assembly $$corner: /"; \
+	  if grep -qE '^crossing .* worst [A-Z]+ -' $$log; then \
+	    echo "pnr-assembly $$corner: FAIL, negative slack between units, see $$log"; status=1; \
+	  elif [ $$(grep -cE '^(setup|hold) worst|^crossing' $$log) -ne 4 ]; then \
+	    echo "pnr-assembly $$corner: FAIL, figures missing in $$log"; status=1; \
+	  else echo "pnr-assembly $$corner: pass in $$(( $$(date +%s) - start )) s"; fi; \
+	done; exit $$status
+
+# ------------------------------------------------------------------------------
 # Equivalence and gate-level simulation
 # ------------------------------------------------------------------------------
 

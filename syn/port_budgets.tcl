@@ -1,0 +1,225 @@
+# ==============================================================================
+# port_budgets.tcl
+# Budgets of the ports between units
+# ==============================================================================
+
+# Run by make budgets in the layout tool, without layout. BUDGET_BUILD holds
+# one folder per unit with its netlist, and one for the top with every unit a
+# black box. The files are written to syn/budgets.
+
+proc env_value {name} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    error "port_budgets.tcl: $name is not set"
+  }
+  return $::env($name)
+}
+
+set build      [env_value BUDGET_BUILD]
+set units      [env_value BUDGET_UNITS]
+set out_dir    [file join [file dirname [info script]] budgets]
+set top        dbl_top
+
+# The slack of a crossing is shared in proportion to the delay on each side
+# of the port, with each end of the path counted this much longer, in ps.
+# It stands for the port buffers, wires and clock tree that the netlists lack,
+# and gives short halves and feed-throughs a share of the slack.
+set offset     250
+
+# Budgets are rounded down to this step, in ps, which keeps their order
+set step       5
+
+# ------------------------------------------------------------------------------
+# Assembled netlist
+# ------------------------------------------------------------------------------
+
+foreach lib [env_value BUDGET_LIBS] {
+  read_liberty $lib
+}
+foreach unit $units {
+  read_verilog [file join $build $unit $unit.v]
+}
+
+# Layout puts a buffer on every port of a unit, so the top is timed with one
+# on each unit pin, and with a second that stands for the pin wire and for the
+# gap between the late and early clock at the flop that the port delays count
+# from, which the layout's timing charges to each half. A feed-through then
+# carries what it has in its layout.
+set port_buffer BUFx6f_ASAP7_75t_R
+
+set source [open [file join $build $top $top.v] r]
+set lines [split [read $source] "\n"]
+close $source
+set edited {}
+set added {}
+set instance ""
+foreach line $lines {
+  if {[regexp {^  (dbl_\w+) (\w+) \($} $line -> module name] && $module in $units} {
+    set instance $name
+  } elseif {$instance ne "" && [regexp {^  \);} $line]} {
+    set instance ""
+  } elseif {$instance ne "" && [regexp {^(\s+)\.(\w+)\((.*)\)(,?)$} $line -> indent port expression comma] &&
+            $port ni {i_clk i_rst_n}} {
+    set bits [split [string trim $expression "{} "] ","]
+    set renamed {}
+    set index 0
+    foreach bit $bits {
+      set bit [string trim $bit]
+      set wire "pb_${instance}_${port}_$index"
+      set inner "pbi_${instance}_${port}_$index"
+      set cell "pbc_${instance}_${port}_$index"
+      lappend added "  wire $wire;" "  wire $inner;"
+      if {[string match i_* $port]} {
+        lappend added "  $port_buffer ${cell}_outer (.A($bit), .Y($inner));" \
+                      "  $port_buffer ${cell}_inner (.A($inner), .Y($wire));"
+      } else {
+        lappend added "  $port_buffer ${cell}_inner (.A($wire), .Y($inner));" \
+                      "  $port_buffer ${cell}_outer (.A($inner), .Y($bit));"
+      }
+      lappend renamed $wire
+      incr index
+    }
+    set line "$indent.$port\(\{ [join $renamed {, }] \}\)$comma"
+  }
+  if {[regexp {^endmodule} $line]} {
+    set edited [concat $edited $added]
+  }
+  lappend edited $line
+}
+set buffered [file join $build $top $top.buffered.v]
+set target [open $buffered w]
+puts $target [join $edited "\n"]
+close $target
+
+read_verilog $buffered
+link_design $top
+read_sdc [file join [file dirname [info script]] dbl_top.sdc]
+
+set period [get_property [get_clocks i_clk] period]
+source [file join [file dirname [info script]] crossings.tcl]
+
+# ------------------------------------------------------------------------------
+# Crossings
+# ------------------------------------------------------------------------------
+
+# Unit instances of the top and their modules
+set unit_of [dict create]
+foreach cell [get_cells *] {
+  set module [get_property $cell ref_name]
+  if {$module in $units} {
+    dict set unit_of [get_full_name $cell] $module
+  }
+}
+
+# The outer buffer of a unit pin, and the times on the top side of it
+proc border_times {pin} {
+  set net [get_nets -of_objects $pin]
+  foreach other [get_pins -of_objects $net] {
+    if {![get_property $other is_hierarchical]} {
+      set buffer [get_cells -of_objects $other]
+    }
+  }
+  set buffer [get_cells [regsub {_inner$} [get_full_name $buffer] _outer]]
+  if {[get_property $pin direction] eq "input"} {
+    set outer [get_pins -of_objects $buffer -filter "direction == input"]
+    return [list [get_property $outer arrival_max] [get_property $outer required_max]]
+  }
+  set outer [get_pins -of_objects $buffer -filter "direction == output"]
+  set border [get_nets -of_objects $outer]
+  set loads [get_ports -quiet -of_objects $border]
+  foreach load [get_pins -quiet -of_objects $border] {
+    if {[get_property $load direction] eq "input"} {
+      lappend loads $load
+    }
+  }
+  set required ""
+  foreach load $loads {
+    set value [get_property $load required_max]
+    if {[string is double -strict $value] && abs($value) < 1e20 && ($required eq "" || $value < $required)} {
+      set required $value
+    }
+  }
+  return [list [get_property $outer arrival_max] $required]
+}
+
+# Budget of one crossing pin: the time after the clock edge at which the
+# signal is taken to cross, from its latest arrival and its required time.
+# Shares in proportion keep the budgets of a path in its order, so a unit's
+# feed-through gets at least its own delay while the path meets the clock.
+proc budget {pin} {
+  lassign [border_times $pin] arrival required
+  if {![string is double -strict $arrival] || abs($arrival) > 1e20 ||
+      ![string is double -strict $required] || abs($required) > 1e20} {
+    return ""
+  }
+  set before [expr {$arrival + $::offset}]
+  set after [expr {$::period - $required + $::offset}]
+  if {$before <= 0 || $after <= 0} {
+    return ""
+  }
+  set value [expr {($::period + 2 * $::offset) * $before / ($before + $after) - $::offset}]
+  return [list [expr {int(floor($value / $::step)) * $::step}] $arrival $required]
+}
+
+set report [open [file join $build budgets.rpt] w]
+puts $report [format "%-44s %10s %10s %10s %8s  %s" pin arrival required slack budget neighbours]
+
+set crossings 0
+set open_pins 0
+set worst_slack 1e30
+set worst_pin ""
+foreach instance [lsort [dict keys $unit_of]] {
+  set unit [dict get $unit_of $instance]
+  set inputs [dict create]
+  set outputs [dict create]
+  foreach pin [get_pins $instance/*] {
+    set name [get_full_name $pin]
+    set port [string range $name [string length $instance/] end]
+    if {$port in {i_clk i_rst_n}} {
+      continue
+    }
+    set others [lsearch -all -inline -not -exact [neighbours $pin] $instance]
+    if {[llength $others] == 0} {
+      continue
+    }
+    set figures [budget $pin]
+    if {$figures eq ""} {
+      incr open_pins
+      puts $report [format "%-44s %10s %10s %10s %8s  %s" $name - - - none [lsort $others]]
+      continue
+    }
+    lassign $figures value arrival required
+    set slack [expr {$required - $arrival}]
+    if {$slack < $worst_slack} {
+      set worst_slack $slack
+      set worst_pin $name
+    }
+    incr crossings
+    puts $report [format "%-44s %10.1f %10.1f %10.1f %8d  %s" \
+                    $name $arrival $required $slack $value [lsort $others]]
+    if {[get_property $pin direction] eq "input"} {
+      dict lappend inputs $value $port
+    } else {
+      dict lappend outputs $value $port
+    }
+  }
+
+  # One file per unit, ports grouped by budget
+  set file [open [file join $out_dir $unit.sdc] w]
+  set rule [string repeat = 78]
+  puts $file "# $rule\n# $unit.sdc\n# Port budgets of $unit, generated\n# $rule\n"
+  puts $file "# Written by syn/port_budgets.tcl (make budgets), do not edit. Each value"
+  puts $file "# is the time in ps after the clock edge at which the signal crosses the"
+  puts $file "# port, and syn/dbl_top.sdc turns it into port delays.\n"
+  foreach {kind table} [list budget_inputs $inputs budget_outputs $outputs] {
+    puts $file "set $kind {"
+    foreach value [lsort -integer [dict keys $table]] {
+      puts $file [format "  %4d {%s}" $value [join [lsort -dictionary [dict get $table $value]] " "]]
+    }
+    puts $file "}\n"
+  }
+  close $file
+}
+close $report
+
+puts [format "budgets: %d crossing pins of %d units, %d without a timed path, worst crossing slack %.1f ps at %s" \
+        $crossings [dict size $unit_of] $open_pins $worst_slack $worst_pin]
