@@ -256,6 +256,11 @@ synth-layout:
 # UNIT=name runs one. A unit fails on its own routed reports (syn/report.py),
 # and its synthesis slack is only reported, because layout repairs it.
 PNR_UNITS   := dbl_ingress dbl_idx dbl_tag dbl_repl dbl_mshr dbl_data dbl_csr
+
+# Last commit that changed rtl/, marked -dirty with local changes
+RTL_COMMIT   = commit=$$(git log -1 --format=%h --abbrev=7 -- rtl) && \
+               if [ -n "$$(git status --porcelain -- rtl)" ]; then commit=$$commit-dirty; fi && \
+               echo $$commit
 UNIT        ?= $(PNR_UNITS)
 PNR_BUILD   := $(BUILD)/pnr
 PNR_THREADS ?= 4
@@ -278,9 +283,10 @@ pnr-%: FORCE
 	@test -n "$(filter $*,$(PNR_UNITS))" || { echo "pnr $*: FAIL, not a unit"; exit 1; }
 	@rm -rf $(addprefix $(PNR_BUILD)/$*/,$(FLOW_DIRS) flow.log rtl_commit)
 	@mkdir -p $(PNR_BUILD)/$*
-	@commit=$$(git log -1 --format=%h --abbrev=7 -- rtl) && \
-	  if [ -n "$$(git status --porcelain -- rtl)" ]; then commit=$$commit-dirty; fi && \
-	  echo $$commit > $(PNR_BUILD)/$*/rtl_commit
+	@$(RTL_COMMIT) > $(PNR_BUILD)/$*/rtl_commit
+	@budgets=$$(sed -n 's/^# RTL //p' syn/budgets/$*.sdc 2>/dev/null); \
+	  test "$$budgets" = "$$(cat $(PNR_BUILD)/$*/rtl_commit)" || \
+	  { echo "pnr $*: FAIL, port budgets of RTL '$$budgets', this RTL $$(cat $(PNR_BUILD)/$*/rtl_commit), run make budgets"; exit 1; }
 	$(call synthesize,$(LAYOUT_LIST),$(PNR_BUILD)/$*/syn,$*,,0)
 	@echo "pnr $*: layout, see $(PNR_BUILD)/$*/flow.log"
 	@$(PNR_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
@@ -319,6 +325,7 @@ BUDGET_BUILD := $(BUILD)/budgets
 budgets: $(addprefix budget-syn-,$(PNR_UNITS)) budget-syn-top
 	@echo "budgets: timing, see $(BUDGET_BUILD)/budgets.log"
 	@BUDGET_BUILD=$(BUDGET_BUILD) BUDGET_UNITS="$(PNR_UNITS)" BUDGET_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" \
+	  BUDGET_RTL=$$($(RTL_COMMIT)) \
 	  $(TIMING_CMD) syn/port_budgets.tcl > $(BUDGET_BUILD)/budgets.log 2>&1 || \
 	  { tail -20 $(BUDGET_BUILD)/budgets.log; echo "budgets: FAIL, see $(BUDGET_BUILD)/budgets.log"; exit 1; }
 	@grep '^budgets:' $(BUDGET_BUILD)/budgets.log

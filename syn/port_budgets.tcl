@@ -16,6 +16,7 @@ proc env_value {name} {
 
 set build      [env_value BUDGET_BUILD]
 set units      [env_value BUDGET_UNITS]
+set rtl        [env_value BUDGET_RTL]
 set out_dir    [file join [file dirname [info script]] budgets]
 set top        dbl_top
 
@@ -209,7 +210,9 @@ foreach instance [lsort [dict keys $unit_of]] {
   puts $file "# $rule\n# $unit.sdc\n# Port budgets of $unit, generated\n# $rule\n"
   puts $file "# Written by syn/port_budgets.tcl (make budgets), do not edit. Each value"
   puts $file "# is the time in ps after the clock edge at which the signal crosses the"
-  puts $file "# port, and syn/dbl_top.sdc turns it into port delays.\n"
+  puts $file "# port, and syn/dbl_top.sdc turns it into port delays. make pnr checks"
+  puts $file "# that the RTL below is the one it lays out.\n"
+  puts $file "# RTL $rtl\n"
   foreach {kind table} [list budget_inputs $inputs budget_outputs $outputs] {
     puts $file "set $kind {"
     foreach value [lsort -integer [dict keys $table]] {

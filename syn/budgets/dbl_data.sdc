@@ -5,7 +5,10 @@
 
 # Written by syn/port_budgets.tcl (make budgets), do not edit. Each value
 # is the time in ps after the clock edge at which the signal crosses the
-# port, and syn/dbl_top.sdc turns it into port delays.
+# port, and syn/dbl_top.sdc turns it into port delays. make pnr checks
+# that the RTL below is the one it lays out.
+
+# RTL 3eff2c6
 
 set budget_inputs {
    315 {i_slot_internal[32] i_slot_internal[33] i_slot_internal[34] i_slot_internal[35] i_slot_internal[41] i_slot_internal[42] i_slot_internal[43] i_slot_internal[44] i_slot_internal[46]}
