@@ -47,15 +47,18 @@ foreach unit $units {
 # carries what it has in its layout.
 set port_buffer BUFx6f_ASAP7_75t_R
 
+# Top with port buffers
 set source [open [file join $build $top $top.v] r]
 set lines [split [read $source] "\n"]
 close $source
 set edited {}
 set added {}
 set instance ""
+set buffered_units {}
 foreach line $lines {
   if {[regexp {^  (dbl_\w+) (\w+) \($} $line -> module name] && $module in $units} {
     set instance $name
+    lappend buffered_units $module
   } elseif {$instance ne "" && [regexp {^  \);} $line]} {
     set instance ""
   } elseif {$instance ne "" && [regexp {^(\s+)\.(\w+)\((.*)\)(,?)$} $line -> indent port expression comma] &&
@@ -85,6 +88,9 @@ foreach line $lines {
     set edited [concat $edited $added]
   }
   lappend edited $line
+}
+if {[lsort $buffered_units] ne [lsort $units]} {
+  error "port_budgets.tcl: port buffers placed on [lsort $buffered_units], not on all of [lsort $units]"
 }
 set buffered [file join $build $top $top.buffered.v]
 set target [open $buffered w]
