@@ -109,7 +109,8 @@ nothing new until the entry returns.
 
 ``dbl_idx`` instantiates ``dbl_perm`` twice (skew 0 and skew 1 keys, tweak =
 domain). The request record moves with the two stages, and ``o_set[s]`` is the
-low ``SET_W`` bits of skew ``s``'s output. The stages never stall. A
+low ``SET_W`` bits of skew ``s``'s output and ``o_spread[s]`` the eight bits
+above them, which give the install start way. The stages never stall. A
 three-entry output buffer behind the second stage holds lookups while
 ``i_ready`` is low, and a lookup is taken only while the buffer has room for it
 and for every lookup ahead of it. When the buffer is empty the second stage
@@ -222,8 +223,9 @@ moves on. The table below gives what each stage registers for the next.
 ===========  ===============================================  ================================================
 Stage        Work                                             Registered at the end
 ===========  ===============================================  ================================================
-Read         Accept from ``dbl_idx``, RAM read at ``i_set``   Request and sets, search register, RAM outputs
-Compare      Tracker search from the search register, tag     Hit, hit FPTR and location, lowest invalid way
+Read         Accept from ``dbl_idx``, RAM read at ``i_set``   Request, sets and start bits, search register,
+                                                              RAM outputs
+Compare      Tracker search from the search register, tag     Hit, hit FPTR and location, install way
              compare in ``2 * WAYS`` ways, busy and claim     of each set, order of the two invalid counts,
              check, invalid counts, victim candidate for      conflict, candidate FPTR, tie bit, lock and
              the operation's own partition                    empty flags
@@ -233,8 +235,13 @@ Decision     Outcome from the compare registers, the          ``o_dec``, ``o_rcm
 
 A way hits when its tag is valid, matches address and domain, and is not
 busy. A way is invalid when it is usable, its tag is not valid and no pending
-entry claims it. The lowest invalid way and the count of invalid ways are
-formed per set in the compare stage, so the decision only chooses the skew.
+entry claims it. The install way (interface specification, section 5.3) and
+the count of invalid ways are formed per set in the compare stage, so the
+decision only chooses the skew. The start way is formed from the registered
+start bits and ``i_usable_ways``, and the way at or above the start and
+the lowest way are encoded in parallel, so only a final select is added to the
+encode of the late way vector. A read of the conflict engine carries zero
+start bits, so a relocation target is the lowest invalid way.
 
 The compare stage drives ``o_draw_part`` with its own partition and registers
 the queue head (``i_draw_*``) as the candidate when it moves on. When the
@@ -685,6 +692,17 @@ beats of a forwarded response are in the response buffer no more than two
 cycles after the second is taken. ``o_rbeat_ready`` depends only on the data
 RAMs.
 
+Two 5-bit counts keep forwarded responses behind the command results of
+older decisions. ``o_rsp_queued`` is registered every cycle as the number of
+answer commands taken so far (``DC_READ``, ``DC_RESPOND``, and ``DC_WRITE``
+with ``respond``) plus those presented on the three ports in that cycle.
+Because every presented command is taken before any later arrival, these are
+the first answers in command order. ``o_rsp_placed`` counts the answer
+records placed in the response buffer, which follow the same order. Records
+of internal slots are counted in neither. The difference is at most 11
+(three ports, four queued, four in the stages and the staging queue), which
+``a_answer_span`` checks.
+
 A tracker without waiters releases its entry in the cycle after its last beat
 is taken (section 7.4), and a new install may draw the entry from then on. The
 data store must therefore write a fill before any later ``DC_VICTIM``,
@@ -767,7 +785,11 @@ skips the searching replay's own entry.
 
 ``o_alloc_ok``, ``o_alloc_ent``, ``o_lock_valid`` and ``o_lock_fptr`` include
 the effect of the ``i_dec`` presented in the same cycle, so two decisions in a
-row never take the same entry or draw the same data entry. An entry retires
+row never take the same entry or draw the same data entry. ``o_fill_valid``
+marks, from the entry registers alone, the locks of installs whose line is not
+yet in place (every phase but ``P_REPLAY``, Clean-Invalidate hits excluded).
+It goes to the region walker, which therefore samples it from the second cycle
+of its drain. An entry retires
 at the end of cycle ``R`` only when no search matched it in cycles ``R - 1``
 and ``R`` and its bit of ``i_search_pin`` is clear in cycle ``R``. The tag
 stage sets that bit for every entry matched by the search of an operation
@@ -793,6 +815,21 @@ the response for a Clean-Invalidate miss. An installing read also waits until
 the WBB entry of its own dirty victim holds the victim's data, because the
 fill is written as it arrives and ``o_axi_rready`` must not wait for the data
 store's commands.
+
+An installing or uncached Read is answered by forwarding its R beats, which
+bypass the data store's command order. It samples ``i_rsp_queued`` when its
+decision arrives and reads only once ``i_rsp_placed`` has reached that
+sample, so every answer of an older decision, and every answer a miss entry
+gave before it, is in the response buffer ahead of its record. The sample
+and the compare are in ``dbl_mshr_wait``, and the entry keeps the result once
+it is set (``a_wait_ordered_kept``), because the placed count runs on while
+it waits. The compare is registered, one cycle after the placement, to keep
+the placed count off the AR pick. A new entry compares its own sample with
+the placed count of its decision cycle, so with no older answer pending it
+is ordered in its first cycle and the AR timing below is unchanged.
+``a_order_wait`` checks that the wait ends within 41 cycles of the decision,
+not counting cycles with an R beat. Partial Writes do not wait, because
+their own replay answers them through the command order.
 
 The entry's own install is included because its victim can be another
 domain's dirty copy of the same line. Once that victim is resolved its
@@ -899,8 +936,9 @@ A retiring entry pulses ``o_ent_free_valid`` in the next cycle with the
 partition it was charged to. At most one entry retires in a cycle. A read
 retiring with its last beat goes first, and the other candidates wait.
 
-On a read error the entry asks for a release of its data entry, answers the
-primary MEM_ERR through ``rbeat`` forwarding, and replays its waiters with
+On a read error the entry asks for a release of its data entry, answers a
+Read primary MEM_ERR through ``rbeat`` forwarding, and replays its waiters
+with ``err``. A partial-write primary replays its own slot first, with
 ``err``. A primary that installed and then waited on a WBB entry whose write
 is answered with an error is failed the same way: it answers MEM_ERR, its tag
 and data entry are released before its waiters replay with ``err``, and an
@@ -1307,14 +1345,20 @@ in the table below.
 State        Work                                           Leaves when
 ===========  =============================================  =======================================
 ``IDLE``     Picks the lowest waiting region                A region waits and the clear has ended
-``DRAIN``    Holds admission of the removing partition      No tracker lock names an entry of the
-             (none for a refresh walk)                      region, checked in a registered compare
+``DRAIN``    Holds admission of the removing partition      No install in flight names an entry of
+             (none for a refresh walk)                      the region, checked in a registered
+                                                            compare
 ``SCAN``     Asks ``dbl_repl`` for each entry in            The last entry is asked for
              ascending order, and queues each valid line
              as an internal Clean-Invalidate
 ``FINISH``   Waits for lookups, queued lines and issued     Nothing is outstanding
              operations
 ===========  =============================================  =======================================
+
+``DRAIN`` waits only for installs whose line is not yet in place. An install
+whose line is in place is seen by the scan, and its
+Clean-Invalidate joins the chain of the line's miss entry behind the requests
+already there, so a chain that keeps growing does not hold the walk.
 
 Lookups in flight and lines waiting for admission share four places, so a
 lookup answer always finds room and at most four lookups are outstanding.
@@ -1333,8 +1377,8 @@ Port                   Direction  Width         Description
 ``i_remove_regions``   in         REGIONS       Regions the write clears
 ``i_remove_part``      in         ``part_t``    Partition written
 ``i_walk_all``         in         1             Pulse, walk all regions
-``i_lock_valid``       in         TRACKERS      Tracker holds an entry
-``i_lock_fptr``        in         ``fptr_t``    Entry held, per tracker
+``i_fill_valid``       in         MISS_ENTRIES  Miss entry installs, line not in place
+``i_fill_fptr``        in         ``fptr_t``    Entry installed, per miss entry
 ``o_walk_rd_*``        out                      Entry lookup, valid/ready
 ``i_walk_rsp_*``       in                       Lookup answer in request order
 ``o_walk_op_*``        out                      Internal Clean-Invalidate, valid/ready

@@ -159,10 +159,9 @@ previous read. A write's AWID is its write-back entry (section 8.5).
 
 Write data of a burst follows the order of the write addresses. Read data of
 different IDs may interleave, and the beats of one ID arrive in order.
-``o_axi_bready`` is high from the first clock edge at which ``i_rst_n`` is
-sampled high. ``o_axi_rready``
-depends only on the data store and is never low for longer than the data store
-needs to write two beats. An ``xRESP`` other than OKAY is an error.
+``o_axi_bready`` is high whenever ``i_rst_n`` is high. ``o_axi_rready``
+depends only on the data store and is low for at most two cycles in a row
+while a beat is offered. An ``xRESP`` other than OKAY is an error.
 
 2.5 APB4 slave
 --------------
@@ -288,6 +287,8 @@ write response. Section 5.6 gives the cases.
 Requests are ordered by the cycle in which their first beat is accepted. For
 every line address, responses leave in request order, whatever the domains
 and opcodes. Responses to different line addresses may leave in any order.
+A Read answered from memory is held at its AR until the responses that
+must leave ahead of it have been placed in the response buffer (section 8.2).
 
 A request waits behind every older request to the same line address that
 misses, including one of another domain. A domain can therefore see another
@@ -415,9 +416,19 @@ way is invalid when its tag is not valid and no older install has claimed it.
 A valid tag whose data entry is being evicted is counted as neither valid nor
 invalid. The skew with more invalid usable ways is chosen. On a tie the
 random mode takes skew ``G[0]`` (bit 0 of the install's first output), and the
-skew-1 mode takes skew 1. The tag is written into the lowest-numbered invalid
-usable way of the chosen set. When both sets have no invalid usable way the
+skew-1 mode takes skew 1. When both sets have no invalid usable way the
 install is a conflict.
+
+Each skew also gives the install a start way. For line address ``A`` and
+domain ``D`` in skew ``s`` it is::
+
+   R     = P(K_s, D, A)[SET_W+7:SET_W]
+   start = (R * USABLE_WAYS) >> 8          (0 to USABLE_WAYS - 1)
+
+which comes from the same output of the index function as the set. The tag is
+written into the first invalid usable way of the chosen set that is numbered
+at or above its start way. When there is none, it is written into the
+lowest-numbered invalid usable way of the set.
 
 Lookups match all ``WAYS`` ways whatever ``USABLE_WAYS`` is, so lines in ways
 above the usable count keep hitting until they are removed.
@@ -510,8 +521,9 @@ draws and by conflict choices.
 
 Operations decided after a conflict see its tag moves and writes as if they
 had completed before their own lookup. ``MODE`` fields written while requests
-are in flight take effect from the next conflict or install decided after the
-write's access phase.
+are in flight take effect from the first decision step after the write's
+access phase, so a request whose decision spans the write can use the old
+fields in some steps and the new ones in others.
 
 6. Reset, Clear and Keys
 ========================
@@ -524,9 +536,9 @@ dropped without response, and AXI transfers in flight are abandoned. The AXI
 slave and the upstream partner must be reset with the slice. RAM contents are
 not reset.
 
-During reset ``o_req_ready``, ``o_rsp_valid``, ``o_axi_awvalid``,
-``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready``, ``o_axi_rready``,
-``o_apb_pready`` and ``o_irq`` are low.
+During reset (while ``i_rst_n`` is low) ``o_req_ready``, ``o_rsp_valid``,
+``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready``,
+``o_axi_rready``, ``o_apb_pready`` and ``o_irq`` are low.
 
 6.2 RAM clear
 -------------
@@ -594,9 +606,9 @@ Accesses to addresses not in the map return PSLVERR, and writes to read-only
 registers return PSLVERR. A write with an illegal value returns PSLVERR and
 changes nothing. The table below gives the map.
 
-==========  ========================  ======  =========================================
+==========  ========================  ======  =============================================
 Address     Name                      Access  Description
-==========  ========================  ======  =========================================
+==========  ========================  ======  =============================================
 0x0000      ID                        RO      0x44424C01
 0x0004      CONFIG                    RO      Build geometry
 0x0008      MODE                      RW      Usable ways, relocation, tie-break
@@ -605,8 +617,8 @@ Address     Name                      Access  Description
 0x0014      COMMAND                   WO      Refresh command
 0x0018      IRQ_STATUS                RW1C    Interrupt causes
 0x001C      IRQ_ENABLE                RW      Interrupt enables
-0x0020      ERR_ADDR_LO               RO      Write-back error line address, bits 31:0
-0x0024      ERR_ADDR_HI               RO      Write-back error line address, bits 41:32
+0x0020      ERR_ADDR_LO               RO      Write error line address, bits 31:0
+0x0024      ERR_ADDR_HI               RO      Write error line address, bits 41:32
 0x0040      KEY_SKEW0_LO              WO      Shadow key of skew 0, bits 31:0
 0x0044      KEY_SKEW0_HI              WO      Shadow key of skew 0, bits 63:32
 0x0048      KEY_SKEW1_LO              WO      Shadow key of skew 1, bits 31:0
@@ -629,19 +641,19 @@ Address     Name                      Access  Description
 0x081C      CNT_CONFLICTS             RO      Conflict events since the last key swap
 0x0820      CNT_UNCACHED              RO      Requests served uncached
 0x0824      CNT_REFRESHES             RO      Key refreshes
-0x0828      CNT_MEM_ERRORS            RO      Memory error responses
+0x0828      CNT_MEM_ERRORS            RO      Read bursts and write responses with an error
 0x082C      CNT_STASHES               RO      Stash requests decided
 0x0C00+4d   CNT_DOMAIN_CONFLICTS[d]   RO      Conflict events of domain d
-==========  ========================  ======  =========================================
+==========  ========================  ======  =============================================
 
 Counters are 32 bits, wrap at 2^32 and reset to zero. A request is counted
 once, at its first decision, as a hit or a miss. A request that waits behind
-an older request to its address, a miss or a request waiting for a write-back
-entry (section 8.5), counts as a miss, and its later replay is not counted
-again. A malformed request counts in neither, and ``CNT_STASHES``
-counts well-formed Stash requests only. ``CNT_INSTALLS``, ``CNT_UNCACHED`` and
-``CNT_CONFLICTS`` count every install, uncached service and conflict, including
-those of a waiter that misses on replay. ``CNT_CONFLICTS`` is cleared by a key
+an older request to its address (a miss, a Clean-Invalidate hit or a request
+waiting for a write-back entry, section 8.5) counts as a miss, and its later
+replay is not counted again. A malformed request counts in neither, and
+``CNT_STASHES`` counts well-formed Stash requests only. ``CNT_INSTALLS``,
+``CNT_UNCACHED`` and ``CNT_CONFLICTS`` count every install, uncached service
+and conflict, including those of a waiter that misses on replay. ``CNT_CONFLICTS`` is cleared by a key
 swap. ``CNT_DOMAIN_CONFLICTS[d]`` counts the conflict events of installs by
 domain ``d`` since reset and is cleared by the RAM clear. A read of it takes up
 to four wait states.
@@ -691,7 +703,8 @@ The following writes are illegal and return PSLVERR:
 * a ``COMMAND`` write with a bit other than bit 0 set.
 
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` capture the line address of the first
-write-back error after ``IRQ_STATUS.MEM_WRITE_ERR`` was last clear.
+AXI write error (write-back or uncached write) after
+``IRQ_STATUS.MEM_WRITE_ERR`` was last clear, and reset to zero.
 
 8. Admission
 ============
@@ -748,8 +761,15 @@ A freed tracker goes to the read, among those the rule allows, whose request
 was decided first. Because the minimums sum to at most ``TRACKERS - 1``, one
 shared tracker and one shared miss entry always remain.
 
-A read that may take a tracker and whose memory order allows it (section
-4.2) presents its AR within two cycles of its decision.
+The response of an installing or uncached Read, and its MEM_ERR after a
+read error, is built from the R beats and not from the data store. Its AR
+therefore also waits until the responses of the hits, malformed requests and
+error replays decided before it, and every answer that a miss entry gave to
+the data store before its decision, have been placed in the response buffer.
+The wait ends within 41 cycles of the decision, plus one cycle for each R
+beat taken in that time. A read that may take a tracker, whose memory
+order allows it (section 4.2) and that waits for no such response presents
+its AR within two cycles of its decision.
 
 8.3 Response room
 -----------------
@@ -766,13 +786,38 @@ A write of ``PART_REGIONS[p]`` that clears a set bit removes that region from
 partition ``p``. From the cycle after the write's access phase, no victim draw
 or conflict choice of ``p`` uses the region. The region is then walked:
 
-1. Admission of new requests of ``p`` pauses until no miss entry holds an entry
-   of the region (section 5.5).
+1. Admission of new requests of ``p`` pauses until no miss entry that
+   installs into the region is still waiting for its line, that is, until
+   every such Read or partial Write has received its last R beat (or released
+   the entry after a read error) and every such full-line Write or Stash has
+   been written. A miss entry whose line is in place does not hold the pause
+   while its waiters replay, and neither does a Clean-Invalidate.
 2. For every valid entry of the region, in ascending entry order, the walker
    reads the line's address and domain from its tag and issues a
    Clean-Invalidate of that line and domain. Admission of ``p`` resumes when
-   this step starts.
+   this step starts. A walker Clean-Invalidate of a line that has an active
+   miss entry joins that entry like any request (section 8.2) and completes
+   after the requests ahead of it.
 3. The walk ends when every Clean-Invalidate it issued has completed.
+
+The walk of a region starts one cycle after the write's access phase, or one
+cycle after the walk before it ends. Its partition is not paused while the
+region waits for another walk. Every install that holds the pause was decided
+before the removal, so the pause ends within::
+
+   D = (WBB_ENTRIES + min(255, ENTRIES)) * (T_w + 16) + MISS_ENTRIES * (T_r + 2) + 32
+
+cycles of the start of the walk, whatever other partitions send, provided
+memory answers every read and write. ``T_r`` and ``T_w`` are the round trips
+of section 10, here both counted from the cycle in which the slice presents
+the AR or AW. The first term covers the write-backs of the line that the
+install's read waits for: those in the write-back buffer at its decision, and
+one for each other domain's copy of the line, because a copy evicted while the
+read waits is written back first and every request to the line joins the
+install's miss entry, so no new copy is made. The second term covers the
+reads ahead of it for a tracker and its own read. With ``T_r`` = 61 and
+``T_w`` = 65, ``D`` is 24,503 cycles at full size and 128 KB, and 1,868 at the
+formal size.
 
 The walker's Clean-Invalidates act exactly as section 3.5 states, writing a
 dirty line back, but they are never answered on the response port. They are
@@ -873,6 +918,10 @@ slice accepts one request beat a cycle and decides one request a cycle.
 A stream of Read misses is carried at the rate of the response port, 0.5 lines
 per cycle, while memory returns the first R beat of each read 60 cycles
 (150 ns) after its AR handshake.
+
+The read round trip ``T_r`` is counted from the AR handshake to the handshake
+of the last R beat. It is 61 cycles when the first beat follows the AR
+handshake by 60.
 
 When every install evicts a dirty line, each miss needs one of the
 ``WBB_ENTRIES`` write-back entries until the write of its victim is answered.

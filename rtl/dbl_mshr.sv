@@ -29,6 +29,7 @@ module dbl_mshr
   // Data entries held by miss entries
   output logic [MISS_ENTRIES-1:0]          o_lock_valid,
   output fptr_t [MISS_ENTRIES-1:0]         o_lock_fptr,
+  output logic [MISS_ENTRIES-1:0]          o_fill_valid,
 
   // Replays to admission
   output logic                             o_replay_valid,
@@ -54,6 +55,10 @@ module dbl_mshr
   // Victims resolved by the install engine
   input  logic                             i_resolved_valid,
   input  seq_t                             i_resolved_seq,
+
+  // Answer counts of the data store
+  input  rsp_cnt_t                         i_rsp_queued,
+  input  rsp_cnt_t                         i_rsp_placed,
 
   // Entry release
   output logic                             o_rel_valid,
@@ -299,6 +304,7 @@ module dbl_mshr
       .i_dec            (i_dec),
       .o_lock_valid     (o_lock_valid),
       .o_lock_fptr      (o_lock_fptr),
+      .o_fill_valid     (o_fill_valid),
       .o_replay_valid   (o_replay_valid),
       .i_replay_ready   (i_replay_ready),
       .o_replay_slot    (o_replay_slot),
@@ -311,6 +317,8 @@ module dbl_mshr
       .i_mark_seq       (i_mark_seq),
       .i_resolved_valid (i_resolved_valid),
       .i_resolved_seq   (i_resolved_seq),
+      .i_rsp_queued     (i_rsp_queued),
+      .i_rsp_placed     (i_rsp_placed),
       .o_rel_valid      (o_rel_valid),
       .i_rel_ready      (i_rel_ready),
       .o_rel_fptr       (o_rel_fptr),

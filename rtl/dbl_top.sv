@@ -119,6 +119,7 @@ module dbl_top
   logic                             idx_ready;
   req_t                             idx_req;
   set_t [SKEWS-1:0]                 idx_set;
+  spread_t [SKEWS-1:0]              idx_spread;
 
   // Relocation index pass
   logic                             reloc_idx_valid;
@@ -179,6 +180,7 @@ module dbl_top
   logic                             draw_next_locked;
   logic [MISS_ENTRIES-1:0]          lock_valid;
   fptr_t [MISS_ENTRIES-1:0]         lock_fptr;
+  logic [MISS_ENTRIES-1:0]          fill_valid;
 
   // Decisions
   logic                             dec_valid;
@@ -224,6 +226,8 @@ module dbl_top
   rbeat_t                           rbeat;
   logic                             mark_valid;
   seq_t                             mark_seq;
+  rsp_cnt_t                         rsp_queued;
+  rsp_cnt_t                         rsp_placed;
   logic                             resolved_valid;
   seq_t                             resolved_seq;
   logic                             pool_rd_en;
@@ -353,6 +357,7 @@ module dbl_top
     .i_ready            (idx_ready),
     .o_req              (idx_req),
     .o_set              (idx_set),
+    .o_spread           (idx_spread),
     .i_reloc_idx_valid  (reloc_idx_valid),
     .o_reloc_idx_ready  (reloc_idx_ready),
     .i_reloc_idx_skew   (reloc_idx_skew),
@@ -394,6 +399,7 @@ module dbl_top
     .o_ready         (idx_ready),
     .i_req           (idx_req),
     .i_set           (idx_set),
+    .i_spread        (idx_spread),
     .i_usable_ways   (usable_ways),
     .i_tie_skew1     (tie_skew1),
     .i_reloc_attempts(reloc_attempts),
@@ -555,6 +561,7 @@ module dbl_top
     .i_dec             (dec),
     .o_lock_valid      (lock_valid),
     .o_lock_fptr       (lock_fptr),
+    .o_fill_valid      (fill_valid),
     .o_replay_valid    (replay_valid),
     .i_replay_ready    (replay_ready),
     .o_replay_slot     (replay_slot),
@@ -570,6 +577,8 @@ module dbl_top
     .i_mark_seq        (mark_seq),
     .i_resolved_valid  (resolved_valid),
     .i_resolved_seq    (resolved_seq),
+    .i_rsp_queued      (rsp_queued),
+    .i_rsp_placed      (rsp_placed),
     .o_rel_valid       (rel_valid),
     .i_rel_ready       (rel_ready),
     .o_rel_fptr        (rel_fptr),
@@ -655,6 +664,8 @@ module dbl_top
     .o_wbb_wr         (wbb_wr),
     .o_mark_valid     (mark_valid),
     .o_mark_seq       (mark_seq),
+    .o_rsp_queued     (rsp_queued),
+    .o_rsp_placed     (rsp_placed),
     .o_rsp_valid      (o_rsp_valid),
     .i_rsp_ready      (i_rsp_ready),
     .o_rsp_id         (o_rsp_id),
@@ -707,8 +718,8 @@ module dbl_top
     .o_dom_cnt_rd_dom     (dom_cnt_rd_dom),
     .i_dom_cnt_rsp_valid  (dom_cnt_rsp_valid),
     .i_dom_cnt_rsp_data   (dom_cnt_rsp_data),
-    .i_lock_valid         (lock_valid),
-    .i_lock_fptr          (lock_fptr),
+    .i_fill_valid         (fill_valid),
+    .i_fill_fptr          (lock_fptr),
     .o_walk_rd_valid      (walk_rd_valid),
     .i_walk_rd_ready      (walk_rd_ready),
     .o_walk_rd_fptr       (walk_rd_fptr),
