@@ -8,7 +8,7 @@
 # port, and syn/dbl_top.sdc turns it into port delays. make pnr checks
 # that the RTL below is the one it lays out.
 
-# RTL 3eff2c6
+# RTL fef1121
 
 set budget_inputs {
    265 {i_part_hold[3]}
@@ -19,156 +19,160 @@ set budget_inputs {
    305 {i_part_hold[13] i_part_hold[14]}
    310 {i_part_hold[7] i_part_hold[15]}
    370 {i_credit_part[2] i_credit_part[3]}
-   375 {i_adm_stop i_credit_part[0] i_credit_part[1]}
-   445 {i_ent_free_part[2] i_ent_free_part[3] i_walk_op_valid}
-   450 {i_dom_part[151] i_ent_free_part[0] i_ent_free_part[1]}
-   455 {i_dom_part[143] i_dom_part[279] i_rsp_done[2] i_rsp_done[3]}
-   460 {i_dom_part[131] i_dom_part[135] i_dom_part[139] i_dom_part[147] i_dom_part[155] i_dom_part[159] i_dom_part[163] i_dom_part[255] i_dom_part[263] i_dom_part[267] i_dom_part[651] i_dom_part[655] i_dom_part[659] i_dom_part[663] i_dom_part[807] i_dom_part[847]}
-   465 {i_dom_part[251] i_dom_part[259] i_dom_part[271] i_dom_part[275] i_dom_part[283] i_dom_part[287] i_dom_part[379] i_dom_part[383] i_dom_part[643] i_dom_part[647] i_dom_part[667] i_dom_part[671] i_dom_part[763] i_dom_part[811] i_dom_part[819] i_dom_part[823] i_dom_part[827] i_dom_part[831] i_dom_part[839] i_dom_part[843]}
-   470 {i_dom_part[183] i_dom_part[199] i_dom_part[207] i_dom_part[291] i_dom_part[675] i_dom_part[767] i_dom_part[815] i_dom_part[835] i_dom_part[851]}
-   475 {i_dom_part[167] i_dom_part[175] i_dom_part[195] i_dom_part[203] i_dom_part[327]}
-   480 {i_dom_part[171] i_dom_part[179] i_dom_part[187] i_dom_part[191] i_dom_part[211] i_dom_part[295] i_dom_part[299] i_dom_part[307] i_dom_part[311] i_dom_part[335] i_dom_part[691] i_dom_part[715] i_dom_part[719] i_dom_part[723] i_dom_part[775] i_dom_part[783]}
-   485 {i_dom_part[3] i_dom_part[23] i_dom_part[51] i_dom_part[79] i_dom_part[303] i_dom_part[315] i_dom_part[319] i_dom_part[323] i_dom_part[331] i_dom_part[339] i_dom_part[407] i_dom_part[415] i_dom_part[679] i_dom_part[683] i_dom_part[695] i_dom_part[699] i_dom_part[703] i_dom_part[707] i_dom_part[711] i_dom_part[771] i_dom_part[779] i_dom_part[791] i_dom_part[799] i_dom_part[895]}
-   490 {i_dom_part[7] i_dom_part[15] i_dom_part[27] i_dom_part[31] i_dom_part[43] i_dom_part[55] i_dom_part[59] i_dom_part[67] i_dom_part[71] i_dom_part[83] i_dom_part[387] i_dom_part[391] i_dom_part[399] i_dom_part[403] i_dom_part[563] i_dom_part[575] i_dom_part[579] i_dom_part[687] i_dom_part[787] i_dom_part[795] i_dom_part[803]}
-   495 {i_dom_part[11] i_dom_part[19] i_dom_part[35] i_dom_part[39] i_dom_part[63] i_dom_part[75] i_dom_part[91] i_dom_part[99] i_dom_part[103] i_dom_part[111] i_dom_part[119] i_dom_part[142] i_dom_part[150] i_dom_part[310] i_dom_part[326] i_dom_part[395] i_dom_part[411] i_dom_part[419] i_dom_part[515] i_dom_part[535] i_dom_part[543] i_dom_part[547] i_dom_part[551] i_dom_part[555] i_dom_part[559] i_dom_part[567] i_dom_part[571] i_dom_part[583] i_dom_part[599] i_dom_part[615] i_dom_part[891]}
-   500 {i_dom_part[47] i_dom_part[87] i_dom_part[95] i_dom_part[107] i_dom_part[115] i_dom_part[123] i_dom_part[127] i_dom_part[130] i_dom_part[231] i_dom_part[294] i_dom_part[298] i_dom_part[302] i_dom_part[306] i_dom_part[314] i_dom_part[318] i_dom_part[322] i_dom_part[330] i_dom_part[334] i_dom_part[507] i_dom_part[511] i_dom_part[519] i_dom_part[523] i_dom_part[527] i_dom_part[531] i_dom_part[539] i_dom_part[587] i_dom_part[591] i_dom_part[595] i_dom_part[607] i_dom_part[611] i_dom_part[619] i_dom_part[623] i_dom_part[627] i_dom_part[631] i_dom_part[979] i_dom_part[1019]}
-   505 {i_dom_part[134] i_dom_part[138] i_dom_part[146] i_dom_part[154] i_dom_part[158] i_dom_part[162] i_dom_part[215] i_dom_part[223] i_dom_part[227] i_dom_part[235] i_dom_part[239] i_dom_part[243] i_dom_part[247] i_dom_part[338] i_dom_part[351] i_dom_part[455] i_dom_part[603] i_dom_part[635] i_dom_part[639] i_dom_part[983] i_dom_part[1023]}
-   510 {i_dom_part[219] i_dom_part[250] i_dom_part[254] i_dom_part[343] i_dom_part[359] i_dom_part[423] i_dom_part[427] i_dom_part[439] i_dom_part[447] i_dom_part[463] i_dom_part[467] i_dom_part[735] i_dom_part[879] i_dom_part[995] i_dom_part[999]}
-   515 {i_dom_part[0] i_dom_part[12] i_dom_part[16] i_dom_part[20] i_dom_part[28] i_dom_part[140] i_dom_part[144] i_dom_part[160] i_dom_part[268] i_dom_part[269] i_dom_part[272] i_dom_part[278] i_dom_part[288] i_dom_part[347] i_dom_part[355] i_dom_part[363] i_dom_part[367] i_dom_part[371] i_dom_part[375] i_dom_part[431] i_dom_part[435] i_dom_part[443] i_dom_part[451] i_dom_part[459] i_dom_part[727] i_dom_part[731] i_dom_part[739] i_dom_part[743] i_dom_part[747] i_dom_part[751] i_dom_part[755] i_dom_part[759] i_dom_part[859] i_dom_part[863] i_dom_part[867] i_dom_part[871] i_dom_part[875] i_dom_part[883]}
-   520 {i_dom_part[1] i_dom_part[4] i_dom_part[8] i_dom_part[9] i_dom_part[13] i_dom_part[21] i_dom_part[25] i_dom_part[32] i_dom_part[128] i_dom_part[129] i_dom_part[132] i_dom_part[136] i_dom_part[137] i_dom_part[141] i_dom_part[145] i_dom_part[148] i_dom_part[149] i_dom_part[153] i_dom_part[156] i_dom_part[174] i_dom_part[182] i_dom_part[198] i_dom_part[206] i_dom_part[256] i_dom_part[260] i_dom_part[261] i_dom_part[262] i_dom_part[264] i_dom_part[265] i_dom_part[266] i_dom_part[273] i_dom_part[276] i_dom_part[277] i_dom_part[284] i_dom_part[512] i_dom_part[524] i_dom_part[528] i_dom_part[532] i_dom_part[544] i_dom_part[640] i_dom_part[652] i_dom_part[653] i_dom_part[656] i_dom_part[657] i_dom_part[660] i_dom_part[672] i_dom_part[768] i_dom_part[780] i_dom_part[784] i_dom_part[788] i_dom_part[800] i_dom_part[855] i_dom_part[887] i_dom_part[971] i_dom_part[975] i_rsp_done[4]}
-   525 {i_dom_part[5] i_dom_part[17] i_dom_part[22] i_dom_part[24] i_dom_part[29] i_dom_part[33] i_dom_part[121] i_dom_part[124] i_dom_part[125] i_dom_part[152] i_dom_part[157] i_dom_part[166] i_dom_part[178] i_dom_part[190] i_dom_part[194] i_dom_part[202] i_dom_part[252] i_dom_part[257] i_dom_part[258] i_dom_part[270] i_dom_part[274] i_dom_part[280] i_dom_part[281] i_dom_part[282] i_dom_part[285] i_dom_part[286] i_dom_part[377] i_dom_part[378] i_dom_part[380] i_dom_part[381] i_dom_part[382] i_dom_part[516] i_dom_part[520] i_dom_part[525] i_dom_part[540] i_dom_part[641] i_dom_part[644] i_dom_part[648] i_dom_part[649] i_dom_part[661] i_dom_part[665] i_dom_part[668] i_dom_part[669] i_dom_part[673] i_dom_part[761] i_dom_part[772] i_dom_part[776] i_dom_part[781] i_dom_part[785] i_dom_part[789] i_dom_part[793] i_dom_part[796] i_dom_part[801] i_dom_part[947] i_dom_part[963] i_dom_part[967] i_dom_part[991] i_dom_part[1011]}
-   530 {i_credit_valid i_dom_part[2] i_dom_part[14] i_dom_part[30] i_dom_part[133] i_dom_part[161] i_dom_part[170] i_dom_part[186] i_dom_part[210] i_dom_part[249] i_dom_part[253] i_dom_part[289] i_dom_part[290] i_dom_part[513] i_dom_part[517] i_dom_part[521] i_dom_part[529] i_dom_part[533] i_dom_part[536] i_dom_part[537] i_dom_part[541] i_dom_part[636] i_dom_part[645] i_dom_part[664] i_dom_part[764] i_dom_part[769] i_dom_part[777] i_dom_part[792] i_dom_part[797] i_dom_part[892] i_dom_part[893] i_dom_part[896] i_dom_part[900] i_dom_part[903] i_dom_part[904] i_dom_part[908] i_dom_part[911] i_dom_part[912] i_dom_part[916] i_dom_part[919] i_dom_part[924] i_dom_part[931] i_dom_part[935] i_dom_part[939] i_dom_part[987] i_dom_part[1003] i_dom_part[1007] i_dom_part[1015]}
-   535 {i_dom_part[6] i_dom_part[10] i_dom_part[18] i_dom_part[26] i_dom_part[34] i_dom_part[60] i_dom_part[72] i_dom_part[120] i_dom_part[126] i_dom_part[248] i_dom_part[376] i_dom_part[542] i_dom_part[545] i_dom_part[633] i_dom_part[637] i_dom_part[760] i_dom_part[765] i_dom_part[773] i_dom_part[889] i_dom_part[899] i_dom_part[907] i_dom_part[915] i_dom_part[923] i_dom_part[927] i_dom_part[928] i_dom_part[943] i_dom_part[951] i_dom_part[955] i_dom_part[959] i_dom_part[1020]}
-   540 {i_dom_part[36] i_dom_part[48] i_dom_part[49] i_dom_part[52] i_dom_part[61] i_dom_part[64] i_dom_part[68] i_dom_part[73] i_dom_part[76] i_dom_part[77] i_dom_part[80] i_dom_part[122] i_dom_part[164] i_dom_part[176] i_dom_part[180] i_dom_part[188] i_dom_part[189] i_dom_part[192] i_dom_part[196] i_dom_part[200] i_dom_part[201] i_dom_part[204] i_dom_part[208] i_dom_part[292] i_dom_part[316] i_dom_part[317] i_dom_part[320] i_dom_part[324] i_dom_part[328] i_dom_part[329] i_dom_part[332] i_dom_part[333] i_dom_part[336] i_dom_part[384] i_dom_part[388] i_dom_part[412] i_dom_part[416] i_dom_part[420] i_dom_part[432] i_dom_part[454] i_dom_part[487] i_dom_part[495] i_dom_part[503] i_dom_part[514] i_dom_part[518] i_dom_part[526] i_dom_part[530] i_dom_part[534] i_dom_part[546] i_dom_part[632] i_dom_part[654] i_dom_part[662] i_dom_part[700] i_dom_part[712] i_dom_part[713] i_dom_part[782] i_dom_part[888] i_dom_part[918] i_dom_part[920]}
-   545 {i_dom_part[37] i_dom_part[40] i_dom_part[41] i_dom_part[44] i_dom_part[57] i_dom_part[65] i_dom_part[69] i_dom_part[81] i_dom_part[165] i_dom_part[168] i_dom_part[172] i_dom_part[181] i_dom_part[185] i_dom_part[193] i_dom_part[197] i_dom_part[205] i_dom_part[293] i_dom_part[296] i_dom_part[297] i_dom_part[300] i_dom_part[304] i_dom_part[305] i_dom_part[308] i_dom_part[309] i_dom_part[313] i_dom_part[325] i_dom_part[337] i_dom_part[426] i_dom_part[430] i_dom_part[436] i_dom_part[438] i_dom_part[446] i_dom_part[458] i_dom_part[462] i_dom_part[471] i_dom_part[475] i_dom_part[479] i_dom_part[483] i_dom_part[491] i_dom_part[522] i_dom_part[538] i_dom_part[548] i_dom_part[560] i_dom_part[572] i_dom_part[576] i_dom_part[580] i_dom_part[584] i_dom_part[588] i_dom_part[592] i_dom_part[638] i_dom_part[642] i_dom_part[650] i_dom_part[658] i_dom_part[666] i_dom_part[676] i_dom_part[680] i_dom_part[688] i_dom_part[689] i_dom_part[692] i_dom_part[701] i_dom_part[704] i_dom_part[708] i_dom_part[716] i_dom_part[717] i_dom_part[720] i_dom_part[721] i_dom_part[770] i_dom_part[790] i_dom_part[798] i_dom_part[804] i_dom_part[828] i_dom_part[832] i_dom_part[836] i_dom_part[840] i_dom_part[844] i_dom_part[845] i_dom_part[848] i_dom_part[894] i_dom_part[910] i_dom_part[1016]}
-   550 {i_dom_part[50] i_dom_part[53] i_dom_part[58] i_dom_part[70] i_dom_part[78] i_dom_part[169] i_dom_part[177] i_dom_part[209] i_dom_part[214] i_dom_part[301] i_dom_part[321] i_dom_part[342] i_dom_part[405] i_dom_part[408] i_dom_part[422] i_dom_part[434] i_dom_part[442] i_dom_part[450] i_dom_part[499] i_dom_part[552] i_dom_part[556] i_dom_part[561] i_dom_part[564] i_dom_part[573] i_dom_part[589] i_dom_part[634] i_dom_part[646] i_dom_part[670] i_dom_part[674] i_dom_part[677] i_dom_part[681] i_dom_part[684] i_dom_part[697] i_dom_part[705] i_dom_part[709] i_dom_part[762] i_dom_part[774] i_dom_part[778] i_dom_part[786] i_dom_part[794] i_dom_part[802] i_dom_part[805] i_dom_part[808] i_dom_part[809] i_dom_part[812] i_dom_part[816] i_dom_part[817] i_dom_part[820] i_dom_part[825] i_dom_part[829] i_dom_part[841] i_dom_part[898] i_dom_part[902] i_dom_part[906] i_dom_part[914] i_dom_part[917] i_dom_part[922] i_dom_part[926] i_dom_part[956] i_dom_part[968] i_dom_part[972] i_dom_part[1018]}
-   555 {i_dom_part[42] i_dom_part[45] i_dom_part[54] i_dom_part[56] i_dom_part[62] i_dom_part[66] i_dom_part[74] i_dom_part[82] i_dom_part[173] i_dom_part[184] i_dom_part[230] i_dom_part[234] i_dom_part[238] i_dom_part[246] i_dom_part[312] i_dom_part[350] i_dom_part[358] i_dom_part[366] i_dom_part[385] i_dom_part[389] i_dom_part[393] i_dom_part[397] i_dom_part[401] i_dom_part[409] i_dom_part[413] i_dom_part[466] i_dom_part[549] i_dom_part[553] i_dom_part[557] i_dom_part[562] i_dom_part[565] i_dom_part[569] i_dom_part[577] i_dom_part[581] i_dom_part[585] i_dom_part[593] i_dom_part[685] i_dom_part[693] i_dom_part[766] i_dom_part[813] i_dom_part[833] i_dom_part[837] i_dom_part[849] i_dom_part[890] i_dom_part[897] i_dom_part[905] i_dom_part[909] i_dom_part[913] i_dom_part[925] i_dom_part[929] i_dom_part[930] i_dom_part[932] i_dom_part[936] i_dom_part[944] i_dom_part[948] i_dom_part[960] i_dom_part[964] i_dom_part[976] i_dom_part[1022]}
-   560 {i_dom_part[38] i_dom_part[46] i_dom_part[218] i_dom_part[222] i_dom_part[226] i_dom_part[242] i_dom_part[346] i_dom_part[354] i_dom_part[362] i_dom_part[370] i_dom_part[374] i_dom_part[417] i_dom_part[505] i_dom_part[558] i_dom_part[568] i_dom_part[582] i_dom_part[696] i_dom_part[821] i_dom_part[824] i_dom_part[901] i_dom_part[921] i_dom_part[940] i_dom_part[1017] i_dom_part[1021]}
-   565 {i_dom_part[90] i_dom_part[102] i_dom_part[110] i_dom_part[118] i_dom_part[392] i_dom_part[396] i_dom_part[400] i_dom_part[404] i_dom_part[406] i_dom_part[424] i_dom_part[464] i_dom_part[468] i_dom_part[480] i_dom_part[484] i_dom_part[508] i_dom_part[509] i_dom_part[550] i_dom_part[554] i_dom_part[566] i_dom_part[570] i_dom_part[574] i_dom_part[578] i_dom_part[586] i_dom_part[590] i_dom_part[690] i_dom_part[706] i_dom_part[718] i_dom_part[826] i_dom_part[846] i_dom_part[946] i_dom_part[952] i_dom_part[974]}
-   570 {i_dom_part[84] i_dom_part[86] i_dom_part[96] i_dom_part[98] i_dom_part[106] i_dom_part[390] i_dom_part[394] i_dom_part[398] i_dom_part[414] i_dom_part[428] i_dom_part[444] i_dom_part[456] i_dom_part[460] i_dom_part[594] i_dom_part[694] i_dom_part[702] i_dom_part[710] i_dom_part[714] i_dom_part[722] i_dom_part[806] i_dom_part[810] i_dom_part[814] i_dom_part[818] i_dom_part[830] i_dom_part[834] i_dom_part[838] i_dom_part[950] i_dom_part[962] i_dom_part[966] i_dom_part[970] i_dom_part[978]}
-   575 {i_dom_part[92] i_dom_part[94] i_dom_part[100] i_dom_part[104] i_dom_part[108] i_dom_part[109] i_dom_part[114] i_dom_part[116] i_dom_part[212] i_dom_part[220] i_dom_part[224] i_dom_part[228] i_dom_part[236] i_dom_part[244] i_dom_part[340] i_dom_part[341] i_dom_part[348] i_dom_part[352] i_dom_part[356] i_dom_part[364] i_dom_part[372] i_dom_part[386] i_dom_part[402] i_dom_part[410] i_dom_part[437] i_dom_part[445] i_dom_part[453] i_dom_part[504] i_dom_part[682] i_dom_part[686] i_dom_part[698] i_dom_part[724] i_dom_part[822] i_dom_part[842] i_dom_part[850] i_dom_part[938] i_dom_part[942] i_dom_part[954] i_dom_part[957] i_dom_part[958] i_dom_part[969] i_dom_part[973]}
-   580 {i_dom_part[89] i_dom_part[97] i_dom_part[101] i_dom_part[112] i_dom_part[113] i_dom_part[117] i_dom_part[213] i_dom_part[225] i_dom_part[229] i_dom_part[232] i_dom_part[237] i_dom_part[240] i_dom_part[245] i_dom_part[345] i_dom_part[349] i_dom_part[357] i_dom_part[360] i_dom_part[365] i_dom_part[368] i_dom_part[373] i_dom_part[418] i_dom_part[421] i_dom_part[425] i_dom_part[429] i_dom_part[433] i_dom_part[440] i_dom_part[457] i_dom_part[461] i_dom_part[465] i_dom_part[506] i_dom_part[510] i_dom_part[596] i_dom_part[604] i_dom_part[608] i_dom_part[612] i_dom_part[620] i_dom_part[628] i_dom_part[678] i_dom_part[726] i_dom_part[732] i_dom_part[733] i_dom_part[734] i_dom_part[736] i_dom_part[740] i_dom_part[748] i_dom_part[752] i_dom_part[756] i_dom_part[852] i_dom_part[860] i_dom_part[864] i_dom_part[868] i_dom_part[876] i_dom_part[878] i_dom_part[884] i_dom_part[933] i_dom_part[934] i_dom_part[937] i_dom_part[941] i_dom_part[949] i_dom_part[953] i_dom_part[961] i_dom_part[965] i_dom_part[977]}
-   585 {i_dom_part[85] i_dom_part[93] i_dom_part[105] i_dom_part[221] i_dom_part[241] i_dom_part[353] i_dom_part[361] i_dom_part[369] i_dom_part[441] i_dom_part[449] i_dom_part[601] i_dom_part[613] i_dom_part[616] i_dom_part[624] i_dom_part[625] i_dom_part[725] i_dom_part[729] i_dom_part[730] i_dom_part[737] i_dom_part[741] i_dom_part[742] i_dom_part[744] i_dom_part[749] i_dom_part[750] i_dom_part[753] i_dom_part[757] i_dom_part[853] i_dom_part[854] i_dom_part[861] i_dom_part[862] i_dom_part[865] i_dom_part[870] i_dom_part[872] i_dom_part[874] i_dom_part[877] i_dom_part[880] i_dom_part[881] i_dom_part[882] i_dom_part[886] i_dom_part[945]}
-   590 {i_dom_part[88] i_dom_part[216] i_dom_part[217] i_dom_part[233] i_dom_part[344] i_dom_part[476] i_dom_part[488] i_dom_part[496] i_dom_part[500] i_dom_part[597] i_dom_part[605] i_dom_part[609] i_dom_part[617] i_dom_part[621] i_dom_part[629] i_dom_part[738] i_dom_part[745] i_dom_part[746] i_dom_part[754] i_dom_part[758] i_dom_part[857] i_dom_part[858] i_dom_part[866] i_dom_part[873] i_dom_part[885] i_dom_part[980] i_dom_part[988] i_dom_part[992] i_dom_part[996] i_dom_part[1004] i_dom_part[1008] i_dom_part[1012]}
-   595 {i_dom_part[448] i_dom_part[452] i_dom_part[492] i_dom_part[598] i_dom_part[600] i_dom_part[614] i_dom_part[728] i_dom_part[856] i_dom_part[869] i_dom_part[1000]}
-   600 {i_dom_part[606] i_dom_part[610] i_dom_part[618] i_dom_part[626] i_rsp_done[6] i_rsp_done[7]}
-   605 {i_dom_part[470] i_dom_part[472] i_dom_part[486] i_dom_part[494] i_dom_part[502] i_dom_part[602] i_dom_part[622] i_dom_part[630] i_dom_part[984] i_dom_part[990]}
-   610 {i_dom_part[478] i_dom_part[490] i_dom_part[982] i_dom_part[998] i_dom_part[1006] i_dom_part[1014]}
-   615 {i_dom_part[469] i_dom_part[474] i_dom_part[482] i_dom_part[485] i_dom_part[489] i_dom_part[493] i_dom_part[498] i_dom_part[501] i_dom_part[981] i_dom_part[986] i_dom_part[989] i_dom_part[994] i_dom_part[1002] i_dom_part[1005] i_dom_part[1010] i_rsp_done[5]}
-   620 {i_dom_part[473] i_dom_part[477] i_dom_part[481] i_dom_part[985] i_dom_part[993] i_dom_part[997] i_dom_part[1001] i_dom_part[1009] i_dom_part[1013]}
-   625 {i_dom_part[497]}
+   375 {i_credit_part[0] i_credit_part[1]}
+   380 {i_adm_stop}
+   445 {i_walk_op_valid}
+   450 {i_dom_part[151] i_rsp_done[2] i_rsp_done[3]}
+   455 {i_dom_part[147] i_dom_part[163] i_dom_part[279]}
+   460 {i_dom_part[131] i_dom_part[135] i_dom_part[139] i_dom_part[143] i_dom_part[155] i_dom_part[159] i_dom_part[255] i_dom_part[263] i_dom_part[267] i_dom_part[647] i_dom_part[655] i_dom_part[659] i_dom_part[663] i_dom_part[807] i_dom_part[823] i_dom_part[851] i_ent_free_part[2]}
+   465 {i_dom_part[251] i_dom_part[259] i_dom_part[271] i_dom_part[275] i_dom_part[283] i_dom_part[287] i_dom_part[379] i_dom_part[383] i_dom_part[643] i_dom_part[667] i_dom_part[671] i_dom_part[811] i_dom_part[819] i_dom_part[831] i_dom_part[839] i_dom_part[843] i_dom_part[847]}
+   470 {i_dom_part[183] i_dom_part[199] i_dom_part[291] i_dom_part[651] i_dom_part[675] i_dom_part[763] i_dom_part[767] i_dom_part[815] i_dom_part[827] i_dom_part[835]}
+   475 {i_dom_part[167] i_dom_part[171] i_dom_part[179] i_dom_part[187] i_dom_part[191] i_dom_part[195] i_dom_part[203] i_dom_part[207] i_dom_part[211] i_dom_part[327] i_ent_free_part[3]}
+   480 {i_dom_part[295] i_dom_part[299] i_dom_part[311] i_dom_part[335] i_dom_part[339] i_dom_part[691] i_dom_part[711] i_dom_part[719] i_dom_part[723] i_dom_part[783] i_ent_free_part[0] i_ent_free_part[1]}
+   485 {i_dom_part[3] i_dom_part[71] i_dom_part[79] i_dom_part[175] i_dom_part[303] i_dom_part[307] i_dom_part[315] i_dom_part[319] i_dom_part[323] i_dom_part[331] i_dom_part[407] i_dom_part[415] i_dom_part[695] i_dom_part[699] i_dom_part[703] i_dom_part[707] i_dom_part[771] i_dom_part[775] i_dom_part[791] i_dom_part[799] i_dom_part[895]}
+   490 {i_dom_part[7] i_dom_part[11] i_dom_part[15] i_dom_part[19] i_dom_part[23] i_dom_part[35] i_dom_part[39] i_dom_part[43] i_dom_part[51] i_dom_part[55] i_dom_part[59] i_dom_part[67] i_dom_part[75] i_dom_part[83] i_dom_part[387] i_dom_part[391] i_dom_part[399] i_dom_part[403] i_dom_part[551] i_dom_part[563] i_dom_part[575] i_dom_part[679] i_dom_part[683] i_dom_part[687] i_dom_part[715] i_dom_part[779] i_dom_part[787] i_dom_part[795] i_dom_part[803]}
+   495 {i_dom_part[27] i_dom_part[31] i_dom_part[63] i_dom_part[91] i_dom_part[107] i_dom_part[111] i_dom_part[115] i_dom_part[150] i_dom_part[310] i_dom_part[326] i_dom_part[395] i_dom_part[411] i_dom_part[419] i_dom_part[535] i_dom_part[555] i_dom_part[559] i_dom_part[567] i_dom_part[571] i_dom_part[583] i_dom_part[599] i_dom_part[615] i_dom_part[891]}
+   500 {i_dom_part[47] i_dom_part[87] i_dom_part[95] i_dom_part[99] i_dom_part[103] i_dom_part[119] i_dom_part[123] i_dom_part[127] i_dom_part[130] i_dom_part[146] i_dom_part[231] i_dom_part[294] i_dom_part[298] i_dom_part[302] i_dom_part[306] i_dom_part[314] i_dom_part[318] i_dom_part[322] i_dom_part[330] i_dom_part[334] i_dom_part[338] i_dom_part[507] i_dom_part[511] i_dom_part[515] i_dom_part[519] i_dom_part[523] i_dom_part[527] i_dom_part[531] i_dom_part[539] i_dom_part[543] i_dom_part[547] i_dom_part[579] i_dom_part[587] i_dom_part[591] i_dom_part[595] i_dom_part[607] i_dom_part[611] i_dom_part[619] i_dom_part[623] i_dom_part[627] i_dom_part[631] i_dom_part[979] i_dom_part[1019]}
+   505 {i_dom_part[134] i_dom_part[138] i_dom_part[142] i_dom_part[154] i_dom_part[158] i_dom_part[162] i_dom_part[215] i_dom_part[223] i_dom_part[235] i_dom_part[239] i_dom_part[247] i_dom_part[351] i_dom_part[455] i_dom_part[603] i_dom_part[635] i_dom_part[639] i_dom_part[983] i_dom_part[1023]}
+   510 {i_dom_part[219] i_dom_part[227] i_dom_part[243] i_dom_part[250] i_dom_part[254] i_dom_part[343] i_dom_part[347] i_dom_part[359] i_dom_part[423] i_dom_part[427] i_dom_part[439] i_dom_part[447] i_dom_part[463] i_dom_part[467] i_dom_part[735] i_dom_part[759] i_dom_part[871] i_dom_part[879] i_dom_part[995] i_dom_part[999]}
+   515 {i_dom_part[0] i_dom_part[12] i_dom_part[16] i_dom_part[20] i_dom_part[28] i_dom_part[140] i_dom_part[144] i_dom_part[160] i_dom_part[268] i_dom_part[269] i_dom_part[272] i_dom_part[278] i_dom_part[288] i_dom_part[355] i_dom_part[363] i_dom_part[367] i_dom_part[371] i_dom_part[375] i_dom_part[431] i_dom_part[435] i_dom_part[443] i_dom_part[451] i_dom_part[459] i_dom_part[727] i_dom_part[731] i_dom_part[739] i_dom_part[743] i_dom_part[747] i_dom_part[751] i_dom_part[755] i_dom_part[855] i_dom_part[859] i_dom_part[863] i_dom_part[867] i_dom_part[883] i_rsp_done[4]}
+   520 {i_dom_part[1] i_dom_part[4] i_dom_part[8] i_dom_part[9] i_dom_part[13] i_dom_part[32] i_dom_part[128] i_dom_part[132] i_dom_part[136] i_dom_part[141] i_dom_part[145] i_dom_part[148] i_dom_part[149] i_dom_part[156] i_dom_part[178] i_dom_part[182] i_dom_part[198] i_dom_part[256] i_dom_part[260] i_dom_part[261] i_dom_part[262] i_dom_part[264] i_dom_part[265] i_dom_part[266] i_dom_part[270] i_dom_part[273] i_dom_part[274] i_dom_part[276] i_dom_part[277] i_dom_part[284] i_dom_part[512] i_dom_part[524] i_dom_part[528] i_dom_part[532] i_dom_part[544] i_dom_part[640] i_dom_part[641] i_dom_part[652] i_dom_part[653] i_dom_part[656] i_dom_part[657] i_dom_part[660] i_dom_part[665] i_dom_part[672] i_dom_part[768] i_dom_part[780] i_dom_part[784] i_dom_part[788] i_dom_part[800] i_dom_part[875] i_dom_part[887] i_dom_part[967] i_dom_part[975]}
+   525 {i_dom_part[5] i_dom_part[17] i_dom_part[18] i_dom_part[21] i_dom_part[24] i_dom_part[25] i_dom_part[29] i_dom_part[33] i_dom_part[124] i_dom_part[129] i_dom_part[137] i_dom_part[152] i_dom_part[153] i_dom_part[157] i_dom_part[166] i_dom_part[190] i_dom_part[194] i_dom_part[202] i_dom_part[206] i_dom_part[210] i_dom_part[252] i_dom_part[257] i_dom_part[258] i_dom_part[280] i_dom_part[281] i_dom_part[282] i_dom_part[285] i_dom_part[286] i_dom_part[377] i_dom_part[380] i_dom_part[381] i_dom_part[382] i_dom_part[513] i_dom_part[516] i_dom_part[517] i_dom_part[520] i_dom_part[521] i_dom_part[540] i_dom_part[644] i_dom_part[645] i_dom_part[648] i_dom_part[649] i_dom_part[661] i_dom_part[668] i_dom_part[772] i_dom_part[776] i_dom_part[785] i_dom_part[796] i_dom_part[801] i_dom_part[947] i_dom_part[963] i_dom_part[971] i_dom_part[991] i_dom_part[1011]}
+   530 {i_credit_valid i_dom_part[2] i_dom_part[14] i_dom_part[22] i_dom_part[30] i_dom_part[121] i_dom_part[125] i_dom_part[133] i_dom_part[161] i_dom_part[170] i_dom_part[174] i_dom_part[186] i_dom_part[249] i_dom_part[253] i_dom_part[289] i_dom_part[290] i_dom_part[378] i_dom_part[525] i_dom_part[529] i_dom_part[533] i_dom_part[536] i_dom_part[537] i_dom_part[541] i_dom_part[633] i_dom_part[636] i_dom_part[637] i_dom_part[664] i_dom_part[669] i_dom_part[673] i_dom_part[764] i_dom_part[769] i_dom_part[777] i_dom_part[781] i_dom_part[789] i_dom_part[792] i_dom_part[793] i_dom_part[797] i_dom_part[892] i_dom_part[893] i_dom_part[896] i_dom_part[900] i_dom_part[903] i_dom_part[904] i_dom_part[908] i_dom_part[911] i_dom_part[912] i_dom_part[916] i_dom_part[923] i_dom_part[924] i_dom_part[931] i_dom_part[935] i_dom_part[939] i_dom_part[987] i_dom_part[1003] i_dom_part[1007] i_dom_part[1015]}
+   535 {i_dom_part[6] i_dom_part[10] i_dom_part[26] i_dom_part[34] i_dom_part[60] i_dom_part[72] i_dom_part[120] i_dom_part[126] i_dom_part[248] i_dom_part[376] i_dom_part[545] i_dom_part[760] i_dom_part[761] i_dom_part[765] i_dom_part[773] i_dom_part[889] i_dom_part[899] i_dom_part[907] i_dom_part[915] i_dom_part[919] i_dom_part[927] i_dom_part[928] i_dom_part[943] i_dom_part[951] i_dom_part[955] i_dom_part[959] i_dom_part[1020]}
+   540 {i_dom_part[36] i_dom_part[48] i_dom_part[49] i_dom_part[52] i_dom_part[61] i_dom_part[64] i_dom_part[68] i_dom_part[76] i_dom_part[80] i_dom_part[122] i_dom_part[164] i_dom_part[176] i_dom_part[180] i_dom_part[188] i_dom_part[189] i_dom_part[192] i_dom_part[196] i_dom_part[200] i_dom_part[204] i_dom_part[205] i_dom_part[208] i_dom_part[292] i_dom_part[316] i_dom_part[317] i_dom_part[320] i_dom_part[324] i_dom_part[328] i_dom_part[329] i_dom_part[332] i_dom_part[333] i_dom_part[336] i_dom_part[384] i_dom_part[388] i_dom_part[412] i_dom_part[416] i_dom_part[420] i_dom_part[432] i_dom_part[454] i_dom_part[487] i_dom_part[495] i_dom_part[503] i_dom_part[514] i_dom_part[518] i_dom_part[526] i_dom_part[530] i_dom_part[534] i_dom_part[542] i_dom_part[632] i_dom_part[654] i_dom_part[700] i_dom_part[712] i_dom_part[713] i_dom_part[786] i_dom_part[798] i_dom_part[888] i_dom_part[920]}
+   545 {i_dom_part[37] i_dom_part[40] i_dom_part[41] i_dom_part[44] i_dom_part[57] i_dom_part[65] i_dom_part[73] i_dom_part[77] i_dom_part[165] i_dom_part[168] i_dom_part[172] i_dom_part[181] i_dom_part[185] i_dom_part[197] i_dom_part[201] i_dom_part[209] i_dom_part[293] i_dom_part[296] i_dom_part[297] i_dom_part[300] i_dom_part[304] i_dom_part[305] i_dom_part[308] i_dom_part[309] i_dom_part[313] i_dom_part[325] i_dom_part[337] i_dom_part[426] i_dom_part[430] i_dom_part[436] i_dom_part[438] i_dom_part[446] i_dom_part[462] i_dom_part[466] i_dom_part[471] i_dom_part[475] i_dom_part[479] i_dom_part[483] i_dom_part[491] i_dom_part[522] i_dom_part[538] i_dom_part[546] i_dom_part[548] i_dom_part[560] i_dom_part[572] i_dom_part[573] i_dom_part[576] i_dom_part[580] i_dom_part[584] i_dom_part[588] i_dom_part[592] i_dom_part[634] i_dom_part[638] i_dom_part[642] i_dom_part[646] i_dom_part[658] i_dom_part[662] i_dom_part[676] i_dom_part[680] i_dom_part[688] i_dom_part[689] i_dom_part[692] i_dom_part[701] i_dom_part[704] i_dom_part[708] i_dom_part[716] i_dom_part[717] i_dom_part[720] i_dom_part[721] i_dom_part[770] i_dom_part[782] i_dom_part[790] i_dom_part[802] i_dom_part[804] i_dom_part[828] i_dom_part[829] i_dom_part[832] i_dom_part[836] i_dom_part[840] i_dom_part[841] i_dom_part[844] i_dom_part[848] i_dom_part[894] i_dom_part[910] i_dom_part[918] i_dom_part[922] i_dom_part[1016]}
+   550 {i_dom_part[46] i_dom_part[50] i_dom_part[53] i_dom_part[58] i_dom_part[69] i_dom_part[81] i_dom_part[169] i_dom_part[177] i_dom_part[193] i_dom_part[214] i_dom_part[301] i_dom_part[321] i_dom_part[342] i_dom_part[405] i_dom_part[408] i_dom_part[422] i_dom_part[434] i_dom_part[442] i_dom_part[450] i_dom_part[458] i_dom_part[499] i_dom_part[552] i_dom_part[556] i_dom_part[564] i_dom_part[585] i_dom_part[589] i_dom_part[650] i_dom_part[666] i_dom_part[670] i_dom_part[674] i_dom_part[684] i_dom_part[697] i_dom_part[705] i_dom_part[709] i_dom_part[774] i_dom_part[778] i_dom_part[794] i_dom_part[805] i_dom_part[808] i_dom_part[809] i_dom_part[812] i_dom_part[816] i_dom_part[817] i_dom_part[820] i_dom_part[821] i_dom_part[833] i_dom_part[837] i_dom_part[849] i_dom_part[898] i_dom_part[902] i_dom_part[906] i_dom_part[914] i_dom_part[917] i_dom_part[926] i_dom_part[930] i_dom_part[956] i_dom_part[968] i_dom_part[972]}
+   555 {i_dom_part[45] i_dom_part[54] i_dom_part[56] i_dom_part[62] i_dom_part[66] i_dom_part[70] i_dom_part[74] i_dom_part[78] i_dom_part[173] i_dom_part[184] i_dom_part[230] i_dom_part[234] i_dom_part[238] i_dom_part[246] i_dom_part[312] i_dom_part[346] i_dom_part[358] i_dom_part[366] i_dom_part[385] i_dom_part[389] i_dom_part[393] i_dom_part[397] i_dom_part[401] i_dom_part[409] i_dom_part[413] i_dom_part[549] i_dom_part[553] i_dom_part[561] i_dom_part[562] i_dom_part[565] i_dom_part[569] i_dom_part[577] i_dom_part[581] i_dom_part[593] i_dom_part[677] i_dom_part[681] i_dom_part[685] i_dom_part[693] i_dom_part[762] i_dom_part[766] i_dom_part[813] i_dom_part[825] i_dom_part[845] i_dom_part[890] i_dom_part[897] i_dom_part[905] i_dom_part[909] i_dom_part[913] i_dom_part[932] i_dom_part[936] i_dom_part[944] i_dom_part[948] i_dom_part[960] i_dom_part[964] i_dom_part[976] i_dom_part[1018] i_dom_part[1022]}
+   560 {i_dom_part[38] i_dom_part[42] i_dom_part[82] i_dom_part[110] i_dom_part[218] i_dom_part[222] i_dom_part[226] i_dom_part[242] i_dom_part[362] i_dom_part[370] i_dom_part[374] i_dom_part[417] i_dom_part[505] i_dom_part[509] i_dom_part[557] i_dom_part[558] i_dom_part[568] i_dom_part[574] i_dom_part[582] i_dom_part[696] i_dom_part[824] i_dom_part[901] i_dom_part[921] i_dom_part[925] i_dom_part[929] i_dom_part[940] i_dom_part[1021]}
+   565 {i_dom_part[90] i_dom_part[102] i_dom_part[106] i_dom_part[114] i_dom_part[350] i_dom_part[354] i_dom_part[392] i_dom_part[396] i_dom_part[400] i_dom_part[404] i_dom_part[406] i_dom_part[424] i_dom_part[464] i_dom_part[468] i_dom_part[480] i_dom_part[484] i_dom_part[508] i_dom_part[550] i_dom_part[554] i_dom_part[566] i_dom_part[570] i_dom_part[578] i_dom_part[586] i_dom_part[590] i_dom_part[690] i_dom_part[706] i_dom_part[710] i_dom_part[718] i_dom_part[822] i_dom_part[946] i_dom_part[952] i_dom_part[966] i_dom_part[974] i_dom_part[1017]}
+   570 {i_dom_part[84] i_dom_part[86] i_dom_part[96] i_dom_part[98] i_dom_part[118] i_dom_part[390] i_dom_part[414] i_dom_part[428] i_dom_part[444] i_dom_part[456] i_dom_part[460] i_dom_part[594] i_dom_part[694] i_dom_part[698] i_dom_part[702] i_dom_part[722] i_dom_part[806] i_dom_part[810] i_dom_part[814] i_dom_part[818] i_dom_part[830] i_dom_part[834] i_dom_part[838] i_dom_part[846] i_dom_part[850] i_dom_part[934] i_dom_part[938] i_dom_part[950] i_dom_part[962] i_dom_part[978]}
+   575 {i_dom_part[92] i_dom_part[94] i_dom_part[100] i_dom_part[104] i_dom_part[108] i_dom_part[116] i_dom_part[212] i_dom_part[220] i_dom_part[224] i_dom_part[228] i_dom_part[236] i_dom_part[244] i_dom_part[340] i_dom_part[341] i_dom_part[348] i_dom_part[352] i_dom_part[356] i_dom_part[364] i_dom_part[365] i_dom_part[372] i_dom_part[386] i_dom_part[394] i_dom_part[398] i_dom_part[402] i_dom_part[410] i_dom_part[437] i_dom_part[445] i_dom_part[453] i_dom_part[504] i_dom_part[682] i_dom_part[686] i_dom_part[714] i_dom_part[724] i_dom_part[826] i_dom_part[842] i_dom_part[942] i_dom_part[945] i_dom_part[954] i_dom_part[958] i_dom_part[970] i_dom_part[973]}
+   580 {i_dom_part[89] i_dom_part[109] i_dom_part[112] i_dom_part[113] i_dom_part[117] i_dom_part[213] i_dom_part[229] i_dom_part[232] i_dom_part[237] i_dom_part[240] i_dom_part[245] i_dom_part[345] i_dom_part[349] i_dom_part[357] i_dom_part[360] i_dom_part[361] i_dom_part[368] i_dom_part[369] i_dom_part[373] i_dom_part[418] i_dom_part[421] i_dom_part[425] i_dom_part[429] i_dom_part[433] i_dom_part[440] i_dom_part[457] i_dom_part[461] i_dom_part[465] i_dom_part[506] i_dom_part[510] i_dom_part[596] i_dom_part[597] i_dom_part[604] i_dom_part[608] i_dom_part[612] i_dom_part[620] i_dom_part[628] i_dom_part[678] i_dom_part[725] i_dom_part[726] i_dom_part[732] i_dom_part[733] i_dom_part[734] i_dom_part[736] i_dom_part[740] i_dom_part[748] i_dom_part[752] i_dom_part[756] i_dom_part[757] i_dom_part[758] i_dom_part[852] i_dom_part[854] i_dom_part[860] i_dom_part[864] i_dom_part[868] i_dom_part[876] i_dom_part[878] i_dom_part[884] i_dom_part[933] i_dom_part[937] i_dom_part[957] i_dom_part[969] i_dom_part[977]}
+   585 {i_dom_part[85] i_dom_part[93] i_dom_part[97] i_dom_part[101] i_dom_part[217] i_dom_part[221] i_dom_part[225] i_dom_part[233] i_dom_part[241] i_dom_part[353] i_dom_part[441] i_dom_part[449] i_dom_part[605] i_dom_part[609] i_dom_part[613] i_dom_part[616] i_dom_part[624] i_dom_part[625] i_dom_part[629] i_dom_part[729] i_dom_part[730] i_dom_part[737] i_dom_part[741] i_dom_part[742] i_dom_part[744] i_dom_part[749] i_dom_part[750] i_dom_part[753] i_dom_part[853] i_dom_part[858] i_dom_part[862] i_dom_part[869] i_dom_part[870] i_dom_part[872] i_dom_part[874] i_dom_part[877] i_dom_part[880] i_dom_part[881] i_dom_part[882] i_dom_part[886] i_dom_part[949] i_dom_part[953] i_dom_part[961] i_dom_part[965] i_rsp_done[7]}
+   590 {i_dom_part[88] i_dom_part[105] i_dom_part[216] i_dom_part[344] i_dom_part[476] i_dom_part[488] i_dom_part[496] i_dom_part[500] i_dom_part[617] i_dom_part[621] i_dom_part[738] i_dom_part[745] i_dom_part[746] i_dom_part[754] i_dom_part[857] i_dom_part[861] i_dom_part[865] i_dom_part[866] i_dom_part[885] i_dom_part[941] i_dom_part[980] i_dom_part[988] i_dom_part[992] i_dom_part[996] i_dom_part[1004] i_dom_part[1008] i_dom_part[1012]}
+   595 {i_dom_part[448] i_dom_part[452] i_dom_part[492] i_dom_part[598] i_dom_part[600] i_dom_part[601] i_dom_part[606] i_dom_part[610] i_dom_part[614] i_dom_part[728] i_dom_part[856] i_dom_part[873] i_dom_part[1000] i_rsp_done[6]}
+   600 {i_dom_part[618] i_dom_part[626] i_dom_part[630]}
+   605 {i_dom_part[470] i_dom_part[472] i_dom_part[486] i_dom_part[494] i_dom_part[502] i_dom_part[602] i_dom_part[622] i_dom_part[984] i_dom_part[990] i_dom_part[1014] i_rsp_done[5]}
+   610 {i_dom_part[474] i_dom_part[478] i_dom_part[490] i_dom_part[982] i_dom_part[998] i_dom_part[1006]}
+   615 {i_dom_part[469] i_dom_part[482] i_dom_part[485] i_dom_part[493] i_dom_part[498] i_dom_part[501] i_dom_part[981] i_dom_part[986] i_dom_part[989] i_dom_part[994] i_dom_part[1002] i_dom_part[1010] i_dom_part[1013]}
+   620 {i_dom_part[473] i_dom_part[477] i_dom_part[481] i_dom_part[489] i_dom_part[985] i_dom_part[993] i_dom_part[1005] i_dom_part[1009]}
+   625 {i_dom_part[497] i_dom_part[997] i_dom_part[1001]}
    660 {i_rsp_done_valid}
-   675 {i_ent_free_valid}
+   685 {i_ent_free_valid}
    690 {i_walk_op_dom[0]}
+   705 {i_walk_op_dom[4]}
    720 {i_rsp_done[0] i_rsp_done[1]}
-   760 {i_walk_op_dom[3]}
-   765 {i_walk_op_dom[4]}
-   770 {i_walk_op_dom[2]}
-   775 {i_walk_op_dom[1]}
-   790 {i_replay_slot[0] i_replay_slot[1]}
-   795 {i_replay_slot[4] i_replay_slot[5]}
-   805 {i_replay_slot[2]}
-   820 {i_replay_slot[3]}
-   915 {i_part_weight[5] i_part_weight[6]}
-   920 {i_part_weight[4] i_part_weight[61]}
-   925 {i_part_weight[62]}
+   770 {i_walk_op_dom[3]}
+   780 {i_walk_op_dom[2]}
+   785 {i_walk_op_dom[1]}
+   790 {i_replay_slot[0] i_replay_slot[5]}
+   795 {i_replay_slot[4]}
+   800 {i_replay_slot[1] i_replay_slot[2]}
+   815 {i_replay_slot[3]}
+   860 {i_walk_op_dom[6]}
+   915 {i_part_weight[4] i_part_weight[5] i_part_weight[6]}
+   920 {i_part_weight[61] i_part_weight[62]}
    935 {i_part_weight[60]}
-   940 {i_walk_op_dom[6]}
    945 {i_part_weight[0] i_part_weight[1] i_part_weight[17]}
    950 {i_part_weight[9] i_part_weight[10]}
-   955 {i_part_weight[16] i_part_weight[57] i_part_weight[58]}
-   965 {i_part_weight[8]}
-   970 {i_part_weight[49] i_part_weight[53]}
-   975 {i_part_weight[7] i_part_weight[37] i_part_weight[40] i_part_weight[44] i_part_weight[45] i_part_weight[48] i_part_weight[52] i_part_weight[56]}
-   985 {i_part_weight[36] i_part_weight[41] i_part_weight[63]}
-   990 {i_part_weight[2] i_part_weight[13] i_part_weight[18] i_part_weight[28] i_part_weight[29] i_part_weight[42]}
-   995 {i_part_weight[12] i_part_weight[25] i_part_weight[26]}
-  1010 {i_part_weight[20] i_part_weight[21] i_part_weight[24]}
+   955 {i_part_weight[57] i_part_weight[58]}
+   965 {i_part_weight[16]}
+   970 {i_part_weight[8] i_part_weight[49] i_part_weight[53]}
+   975 {i_part_weight[7] i_part_weight[37] i_part_weight[40] i_part_weight[45] i_part_weight[48] i_part_weight[52] i_part_weight[56]}
+   980 {i_part_weight[36] i_part_weight[44]}
+   985 {i_part_weight[12] i_part_weight[41]}
+   990 {i_part_weight[2] i_part_weight[13] i_part_weight[18] i_part_weight[29] i_part_weight[42] i_part_weight[63]}
+   995 {i_part_weight[25] i_part_weight[26] i_part_weight[28]}
+  1005 {i_part_weight[24]}
+  1010 {i_part_weight[20] i_part_weight[21]}
   1020 {i_part_weight[11]}
   1025 {i_part_weight[50] i_part_weight[54]}
   1030 {i_part_weight[38] i_part_weight[46] i_part_weight[59]}
-  1035 {i_part_weight[30] i_walk_op_dom[5]}
-  1040 {i_part_weight[3]}
-  1045 {i_part_weight[14] i_part_weight[19]}
-  1050 {i_part_weight[32] i_part_weight[33]}
-  1055 {i_part_weight[22] i_replay_valid i_walk_op_dom[7]}
+  1035 {i_part_weight[30]}
+  1045 {i_part_weight[3] i_part_weight[14] i_part_weight[19] i_part_weight[32] i_replay_valid}
+  1050 {i_part_weight[33] i_walk_op_dom[5]}
+  1055 {i_part_weight[22]}
+  1065 {i_walk_op_dom[7]}
   1070 {i_part_weight[43]}
   1075 {i_part_weight[27] i_part_weight[31]}
-  1080 {i_part_weight[51] i_part_weight[55]}
-  1085 {i_part_weight[39] i_part_weight[47]}
+  1080 {i_part_weight[51]}
+  1085 {i_part_weight[15] i_part_weight[39] i_part_weight[47]}
+  1090 {i_part_weight[55]}
   1095 {i_part_weight[23]}
-  1100 {i_part_weight[15]}
   1105 {i_part_weight[34]}
-  1145 {i_part_weight[35]}
-  1195 {i_adm_ready}
-  1305 {i_replay_err}
-  1320 {i_replay_trk[0] i_replay_trk[1] i_replay_trk[2] i_replay_trk[3] i_replay_trk[5]}
-  1325 {i_replay_gen[1]}
-  1330 {i_replay_gen[0] i_replay_trk[4] i_replay_wbb}
-  1355 {i_part_max[12] i_part_max[13] i_part_max[14] i_part_max[15] i_part_max[18] i_part_max[19] i_part_max[20] i_part_max[21] i_part_max[22] i_part_max[36] i_part_max[37] i_part_max[38] i_part_max[39] i_part_max[40] i_part_max[42] i_part_max[43] i_part_max[44] i_part_max[45] i_part_max[46] i_part_max[54] i_part_max[55] i_part_max[56] i_part_max[57] i_part_max[58] i_part_max[60] i_part_max[61] i_part_max[62] i_part_max[63] i_part_max[64] i_part_max[78] i_part_max[79] i_part_max[80] i_part_max[81] i_part_max[83] i_part_max[84] i_part_max[85] i_part_max[86] i_part_max[87] i_part_max[88]}
-  1360 {i_part_max[11] i_part_max[17] i_part_max[23] i_part_max[47] i_part_max[59] i_part_max[65] i_part_max[89]}
-  1365 {i_part_max[66] i_part_max[67] i_part_max[68] i_part_max[69] i_part_max[70] i_part_min[61] i_part_min[62] i_part_min[63] i_part_min[64] i_part_min[65]}
-  1370 {i_part_max[0] i_part_max[1] i_part_max[2] i_part_max[3] i_part_max[4] i_part_max[5] i_part_max[6] i_part_max[7] i_part_max[8] i_part_max[9] i_part_max[10] i_part_max[16] i_part_max[24] i_part_max[25] i_part_max[26] i_part_max[27] i_part_max[28] i_part_max[29] i_part_max[30] i_part_max[31] i_part_max[32] i_part_max[33] i_part_max[34] i_part_max[35] i_part_max[41] i_part_max[48] i_part_max[49] i_part_max[50] i_part_max[51] i_part_max[52] i_part_max[53] i_part_max[71] i_part_max[72] i_part_max[73] i_part_max[74] i_part_max[75] i_part_max[76] i_part_max[77] i_part_max[82] i_part_max[90] i_part_max[91] i_part_max[92] i_part_max[93] i_part_max[94] i_part_max[95] i_part_min[4] i_part_min[10] i_part_min[12] i_part_min[17] i_part_min[19] i_part_min[20] i_part_min[21] i_part_min[22] i_part_min[23] i_part_min[42] i_part_min[43] i_part_min[44] i_part_min[45] i_part_min[46] i_part_min[47] i_part_min[54] i_part_min[55] i_part_min[56] i_part_min[57] i_part_min[58] i_part_min[59] i_part_min[78] i_part_min[79] i_part_min[81] i_part_min[82] i_part_min[83] i_part_min[86]}
-  1375 {i_part_min[5] i_part_min[13] i_part_min[14] i_part_min[15] i_part_min[16] i_part_min[24] i_part_min[30] i_part_min[48] i_part_min[49] i_part_min[50] i_part_min[51] i_part_min[52] i_part_min[53] i_part_min[67] i_part_min[68] i_part_min[69] i_part_min[70] i_part_min[71] i_part_min[74] i_part_min[80] i_part_min[84] i_part_min[85] i_part_min[87] i_part_min[88] i_part_min[89] i_part_min[90] i_part_min[91] i_part_min[93] i_part_min[94] i_part_min[95]}
-  1380 {i_part_min[1] i_part_min[2] i_part_min[3] i_part_min[6] i_part_min[7] i_part_min[8] i_part_min[9] i_part_min[18] i_part_min[31] i_part_min[32] i_part_min[33] i_part_min[34] i_part_min[35] i_part_min[36] i_part_min[37] i_part_min[38] i_part_min[39] i_part_min[40] i_part_min[41] i_part_min[60] i_part_min[66] i_part_min[72] i_part_min[73] i_part_min[75] i_part_min[76] i_part_min[77] i_part_min[92]}
-  1385 {i_part_min[11] i_walk_op_addr[36] i_walk_op_addr[37] i_walk_op_addr[38]}
-  1390 {i_part_min[0] i_part_min[25] i_part_min[26] i_part_min[27] i_part_min[28] i_part_min[29] i_walk_op_addr[24]}
-  1395 {i_walk_op_addr[35]}
-  1405 {i_walk_op_addr[2] i_walk_op_addr[15] i_walk_op_addr[31]}
-  1410 {i_walk_op_addr[5] i_walk_op_addr[29]}
-  1415 {i_walk_op_addr[25]}
-  1425 {i_walk_op_addr[34]}
-  1430 {i_walk_op_addr[9] i_walk_op_addr[14]}
-  1435 {i_walk_op_addr[0]}
-  1445 {i_walk_op_addr[7] i_walk_op_addr[20] i_walk_op_addr[22] i_walk_op_addr[26] i_walk_op_addr[30]}
-  1450 {i_walk_op_addr[1] i_walk_op_addr[3] i_walk_op_addr[10] i_walk_op_addr[13] i_walk_op_addr[23] i_walk_op_addr[32]}
-  1455 {i_walk_op_addr[8] i_walk_op_addr[27] i_walk_op_addr[28] i_walk_op_addr[33]}
-  1485 {i_walk_op_addr[41]}
-  1490 {i_walk_op_addr[40]}
-  1495 {i_walk_op_addr[39]}
-  1500 {i_walk_op_addr[16] i_walk_op_addr[18] i_walk_op_addr[19]}
-  1510 {i_walk_op_addr[11] i_walk_op_addr[12]}
-  1520 {i_walk_op_addr[4] i_walk_op_addr[6] i_walk_op_addr[17] i_walk_op_addr[21]}
+  1155 {i_part_weight[35]}
+  1255 {i_adm_ready}
+  1300 {i_replay_err}
+  1320 {i_replay_trk[1] i_replay_trk[2] i_replay_trk[3] i_replay_trk[5] i_replay_wbb}
+  1325 {i_walk_op_addr[29]}
+  1330 {i_replay_gen[0] i_replay_gen[1] i_replay_trk[0] i_replay_trk[4]}
+  1335 {i_walk_op_addr[25]}
+  1355 {i_part_max[6] i_part_max[7] i_part_max[8] i_part_max[9] i_part_max[10] i_part_max[12] i_part_max[13] i_part_max[14] i_part_max[15] i_part_max[18] i_part_max[19] i_part_max[20] i_part_max[21] i_part_max[42] i_part_max[43] i_part_max[44] i_part_max[45] i_part_max[46] i_part_max[54] i_part_max[55] i_part_max[56] i_part_max[57] i_part_max[58] i_part_max[60] i_part_max[61] i_part_max[62] i_part_max[63] i_part_max[64] i_part_max[78] i_part_max[79] i_part_max[80] i_part_max[81] i_part_max[82] i_part_max[83] i_part_max[84] i_part_max[85] i_part_max[86] i_part_max[87] i_part_max[94]}
+  1360 {i_part_max[11] i_part_max[17] i_part_max[23] i_part_max[47] i_part_max[59] i_part_max[65] i_part_max[95]}
+  1365 {i_part_max[22] i_part_max[66] i_part_max[67] i_part_max[68] i_part_max[69] i_part_max[70] i_part_max[88] i_part_min[16] i_part_min[22] i_part_min[60] i_part_min[61] i_part_min[62] i_part_min[63] i_part_min[64] i_part_min[65] i_part_min[71] i_walk_op_addr[3] i_walk_op_addr[10] i_walk_op_addr[22]}
+  1370 {i_part_max[0] i_part_max[1] i_part_max[2] i_part_max[3] i_part_max[4] i_part_max[5] i_part_max[16] i_part_max[24] i_part_max[25] i_part_max[26] i_part_max[27] i_part_max[28] i_part_max[29] i_part_max[30] i_part_max[31] i_part_max[32] i_part_max[33] i_part_max[34] i_part_max[35] i_part_max[36] i_part_max[37] i_part_max[38] i_part_max[39] i_part_max[40] i_part_max[41] i_part_max[48] i_part_max[49] i_part_max[50] i_part_max[51] i_part_max[52] i_part_max[53] i_part_max[71] i_part_max[72] i_part_max[73] i_part_max[74] i_part_max[75] i_part_max[76] i_part_max[77] i_part_max[89] i_part_max[90] i_part_max[91] i_part_max[92] i_part_max[93] i_part_min[12] i_part_min[17] i_part_min[18] i_part_min[19] i_part_min[20] i_part_min[21] i_part_min[23] i_part_min[42] i_part_min[43] i_part_min[44] i_part_min[45] i_part_min[46] i_part_min[47] i_part_min[54] i_part_min[57] i_part_min[58] i_part_min[59] i_part_min[67] i_part_min[68] i_part_min[87] i_part_min[90] i_part_min[91] i_part_min[92] i_part_min[94] i_part_min[95]}
+  1375 {i_part_min[0] i_part_min[1] i_part_min[2] i_part_min[3] i_part_min[4] i_part_min[5] i_part_min[6] i_part_min[7] i_part_min[9] i_part_min[10] i_part_min[11] i_part_min[40] i_part_min[41] i_part_min[48] i_part_min[49] i_part_min[50] i_part_min[51] i_part_min[55] i_part_min[56] i_part_min[66] i_part_min[69] i_part_min[70] i_part_min[72] i_part_min[73] i_part_min[74] i_part_min[75] i_part_min[76] i_part_min[77] i_part_min[78] i_part_min[79] i_part_min[80] i_part_min[81] i_part_min[82] i_part_min[83]}
+  1380 {i_part_min[13] i_part_min[14] i_part_min[15] i_part_min[30] i_part_min[31] i_part_min[32] i_part_min[33] i_part_min[34] i_part_min[35] i_part_min[38] i_part_min[53] i_part_min[84] i_part_min[85] i_part_min[86] i_part_min[88] i_part_min[89] i_part_min[93]}
+  1385 {i_part_min[8]}
+  1390 {i_part_min[24] i_part_min[25] i_part_min[26] i_part_min[27] i_part_min[28] i_part_min[29] i_part_min[36] i_part_min[37] i_part_min[39] i_part_min[52]}
+  1400 {i_walk_op_addr[35] i_walk_op_addr[36] i_walk_op_addr[37] i_walk_op_addr[38]}
+  1415 {i_walk_op_addr[15] i_walk_op_addr[24] i_walk_op_addr[31]}
+  1420 {i_walk_op_addr[2] i_walk_op_addr[5]}
+  1440 {i_walk_op_addr[34]}
+  1455 {i_walk_op_addr[7] i_walk_op_addr[26] i_walk_op_addr[30]}
+  1460 {i_walk_op_addr[0] i_walk_op_addr[9] i_walk_op_addr[13] i_walk_op_addr[14] i_walk_op_addr[20] i_walk_op_addr[23] i_walk_op_addr[27] i_walk_op_addr[28] i_walk_op_addr[32] i_walk_op_addr[33]}
+  1465 {i_walk_op_addr[1] i_walk_op_addr[8]}
+  1500 {i_walk_op_addr[39]}
+  1505 {i_walk_op_addr[16] i_walk_op_addr[40] i_walk_op_addr[41]}
+  1520 {i_walk_op_addr[12]}
+  1525 {i_walk_op_addr[6] i_walk_op_addr[11] i_walk_op_addr[17]}
+  1530 {i_walk_op_addr[4] i_walk_op_addr[18] i_walk_op_addr[19] i_walk_op_addr[21]}
   1675 {i_enable}
-  1755 {i_pool_rd_slot[0]}
-  1875 {i_pool_rd_slot[3] i_pool_rd_slot[4] i_pool_rd_slot[5]}
-  1880 {i_pool_rd_slot[1] i_pool_rd_slot[2]}
-  1980 {i_pool_rd_en}
+  1820 {i_pool_rd_slot[0] i_pool_rd_slot[1] i_pool_rd_slot[2] i_pool_rd_slot[3]}
+  1825 {i_pool_rd_slot[4] i_pool_rd_slot[5]}
+  2025 {i_pool_rd_en}
 }
 
 set budget_outputs {
-   315 {o_adm_req[32] o_slot_internal[32] o_slot_internal[33] o_slot_internal[34] o_slot_internal[35] o_slot_internal[41] o_slot_internal[42] o_slot_internal[43] o_slot_internal[44] o_slot_internal[46]}
-   320 {o_adm_req[29] o_slot_internal[36] o_slot_internal[37] o_slot_internal[38]}
-   325 {o_slot_internal[39] o_slot_internal[40] o_slot_internal[45] o_slot_internal[47]}
-   330 {o_adm_req[26] o_adm_req[27] o_adm_req[31] o_slot_internal[1] o_slot_internal[2] o_slot_internal[3] o_slot_internal[4] o_slot_internal[9] o_slot_internal[10] o_slot_internal[11] o_slot_internal[12] o_slot_internal[13] o_slot_internal[14] o_slot_internal[16] o_slot_internal[17] o_slot_internal[18] o_slot_internal[19] o_slot_internal[20] o_slot_internal[25] o_slot_internal[26] o_slot_internal[27] o_slot_internal[28] o_slot_internal[29] o_slot_internal[30] o_slot_internal[49] o_slot_internal[50] o_slot_internal[51] o_slot_internal[52] o_slot_internal[57] o_slot_internal[60] o_slot_internal[61] o_slot_internal[62]}
-   335 {o_adm_req[25] o_slot_internal[5] o_slot_internal[6] o_slot_internal[21] o_slot_internal[22] o_slot_internal[53] o_slot_internal[54] o_slot_internal[58] o_slot_internal[59]}
-   340 {o_adm_req[30] o_slot_internal[0] o_slot_internal[7] o_slot_internal[15] o_slot_internal[23] o_slot_internal[31] o_slot_internal[55] o_slot_internal[63]}
-   345 {o_slot_internal[8] o_slot_internal[24] o_slot_internal[48] o_slot_internal[56]}
-   365 {o_adm_req[28]}
-   390 {o_adm_req[43] o_adm_req[68]}
-   395 {o_adm_req[35] o_adm_req[44] o_adm_req[65]}
-   400 {o_adm_req[34] o_adm_req[36] o_adm_req[51] o_adm_req[52] o_adm_req[55] o_adm_req[64]}
-   405 {o_adm_req[33] o_adm_req[40] o_adm_req[42] o_adm_req[50] o_adm_req[54] o_adm_req[59] o_adm_req[60] o_adm_req[61] o_adm_req[62] o_adm_req[67] o_adm_req[70]}
-   410 {o_adm_req[38] o_adm_req[48] o_adm_req[49] o_adm_req[53] o_adm_req[56] o_adm_req[58]}
-   415 {o_adm_req[37] o_adm_req[47] o_adm_req[57] o_adm_req[63] o_adm_req[72]}
-   420 {o_adm_req[41] o_adm_req[66] o_adm_req[69] o_adm_req[71]}
-   425 {o_adm_req[39]}
-   430 {o_adm_req[73]}
-   435 {o_adm_req[45] o_adm_req[74]}
-   445 {o_adm_req[46]}
-   755 {o_walk_op_ready}
-   770 {o_adm_valid}
-   875 {o_replay_ready}
-   945 {o_ingress_idle}
+   300 {o_adm_req[28]}
+   305 {o_adm_req[26] o_adm_req[27]}
+   320 {o_adm_req[31] o_adm_req[32]}
+   335 {o_adm_req[25]}
+   340 {o_adm_req[29] o_adm_req[30]}
+   375 {o_adm_req[37]}
+   380 {o_adm_req[38] o_adm_req[44] o_adm_req[68]}
+   385 {o_adm_req[35] o_adm_req[59]}
+   390 {o_adm_req[33] o_adm_req[40] o_adm_req[41] o_adm_req[43] o_adm_req[57] o_adm_req[73]}
+   395 {o_adm_req[50] o_adm_req[56] o_adm_req[64] o_adm_req[67] o_adm_req[74]}
+   400 {o_adm_req[34] o_adm_req[39] o_adm_req[48] o_adm_req[51] o_adm_req[54] o_adm_req[55] o_adm_req[58] o_adm_req[62]}
+   405 {o_adm_req[36] o_adm_req[42] o_adm_req[49] o_adm_req[52] o_adm_req[60] o_adm_req[65] o_adm_req[72]}
+   410 {o_adm_req[47] o_adm_req[61] o_adm_req[63] o_adm_req[66] o_adm_req[70] o_adm_req[71]}
+   415 {o_adm_req[46]}
+   420 {o_adm_req[53] o_adm_req[69]}
+   430 {o_adm_req[45]}
+   455 {o_slot_internal[32] o_slot_internal[33] o_slot_internal[34] o_slot_internal[35] o_slot_internal[41] o_slot_internal[42] o_slot_internal[43] o_slot_internal[46]}
+   460 {o_slot_internal[38] o_slot_internal[44]}
+   465 {o_slot_internal[36] o_slot_internal[37] o_slot_internal[39] o_slot_internal[40] o_slot_internal[47]}
+   470 {o_slot_internal[45]}
+   475 {o_slot_internal[30]}
+   480 {o_slot_internal[1] o_slot_internal[2] o_slot_internal[3] o_slot_internal[9] o_slot_internal[10] o_slot_internal[11] o_slot_internal[14] o_slot_internal[16] o_slot_internal[17] o_slot_internal[18] o_slot_internal[19] o_slot_internal[25] o_slot_internal[26] o_slot_internal[27] o_slot_internal[49] o_slot_internal[50] o_slot_internal[51] o_slot_internal[57] o_slot_internal[58] o_slot_internal[59] o_slot_internal[62]}
+   485 {o_slot_internal[4] o_slot_internal[6] o_slot_internal[12] o_slot_internal[13] o_slot_internal[20] o_slot_internal[22] o_slot_internal[28] o_slot_internal[29] o_slot_internal[52] o_slot_internal[54] o_slot_internal[60]}
+   490 {o_slot_internal[0] o_slot_internal[5] o_slot_internal[7] o_slot_internal[15] o_slot_internal[21] o_slot_internal[23] o_slot_internal[31] o_slot_internal[55] o_slot_internal[61] o_slot_internal[63]}
+   495 {o_slot_internal[8] o_slot_internal[24] o_slot_internal[53]}
+   500 {o_slot_internal[48] o_slot_internal[56]}
+   760 {o_walk_op_ready}
+   795 {o_adm_valid}
+   870 {o_replay_ready}
+   920 {o_ingress_idle}
    990 {o_walk_op_done}
-  1160 {o_malformed}
+  1085 {o_malformed}
   1320 {o_adm_req[11]}
   1330 {o_adm_req[13] o_adm_req[15] o_adm_req[16] o_adm_req[17] o_adm_req[18] o_adm_req[19] o_adm_req[20] o_adm_req[21] o_adm_req[22] o_adm_req[24] o_adm_req[75] o_adm_req[76] o_adm_req[77] o_adm_req[78] o_adm_req[79] o_adm_req[80] o_adm_req[81] o_adm_req[82]}
   1340 {o_adm_req[0] o_adm_req[1] o_adm_req[2] o_adm_req[3] o_adm_req[4] o_adm_req[5] o_adm_req[6] o_adm_req[7] o_adm_req[8] o_adm_req[9] o_adm_req[10] o_adm_req[12] o_adm_req[14] o_adm_req[23]}
   1605 {o_pool_rd_data[120] o_pool_rd_data[260] o_pool_rd_data[298] o_pool_rd_data[314] o_pool_rd_data[331] o_pool_rd_data[373] o_pool_rd_data[377] o_pool_rd_data[378] o_pool_rd_data[390] o_pool_rd_data[420] o_pool_rd_data[429] o_pool_rd_data[487] o_pool_rd_data[493] o_pool_rd_data[505] o_pool_rd_data[507]}
-  1625 {o_pool_rd_be[31]}
   1630 {o_pool_rd_data[69] o_pool_rd_data[76]}
-  1635 {o_pool_rd_data[0] o_pool_rd_data[1] o_pool_rd_data[4] o_pool_rd_data[7] o_pool_rd_data[10] o_pool_rd_data[12] o_pool_rd_data[21] o_pool_rd_data[22] o_pool_rd_data[23] o_pool_rd_data[24] o_pool_rd_data[27] o_pool_rd_data[30] o_pool_rd_data[31] o_pool_rd_data[32] o_pool_rd_data[34] o_pool_rd_data[39] o_pool_rd_data[40] o_pool_rd_data[42] o_pool_rd_data[50] o_pool_rd_data[53] o_pool_rd_data[57] o_pool_rd_data[60] o_pool_rd_data[63] o_pool_rd_data[100] o_pool_rd_data[191] o_pool_rd_data[236] o_pool_rd_data[243]}
+  1635 {o_pool_rd_be[31] o_pool_rd_data[0] o_pool_rd_data[1] o_pool_rd_data[4] o_pool_rd_data[7] o_pool_rd_data[10] o_pool_rd_data[12] o_pool_rd_data[21] o_pool_rd_data[22] o_pool_rd_data[23] o_pool_rd_data[24] o_pool_rd_data[27] o_pool_rd_data[30] o_pool_rd_data[31] o_pool_rd_data[32] o_pool_rd_data[34] o_pool_rd_data[39] o_pool_rd_data[40] o_pool_rd_data[42] o_pool_rd_data[50] o_pool_rd_data[53] o_pool_rd_data[57] o_pool_rd_data[60] o_pool_rd_data[63] o_pool_rd_data[100] o_pool_rd_data[191] o_pool_rd_data[236] o_pool_rd_data[243]}
   1640 {o_pool_rd_data[167] o_pool_rd_data[203] o_pool_rd_data[228] o_pool_rd_data[237] o_pool_rd_data[242] o_pool_rd_data[247]}
   1650 {o_pool_rd_be[0] o_pool_rd_be[1] o_pool_rd_be[2] o_pool_rd_be[3] o_pool_rd_be[4] o_pool_rd_be[5] o_pool_rd_be[6] o_pool_rd_be[7] o_pool_rd_be[8] o_pool_rd_be[9] o_pool_rd_be[10] o_pool_rd_be[11] o_pool_rd_be[12] o_pool_rd_be[13] o_pool_rd_be[14] o_pool_rd_be[15] o_pool_rd_be[16] o_pool_rd_be[17] o_pool_rd_be[18] o_pool_rd_be[19] o_pool_rd_be[20] o_pool_rd_be[21] o_pool_rd_be[22] o_pool_rd_be[23] o_pool_rd_be[24] o_pool_rd_be[25] o_pool_rd_be[26] o_pool_rd_be[27] o_pool_rd_be[29] o_pool_rd_be[30] o_pool_rd_data[2] o_pool_rd_data[3] o_pool_rd_data[5] o_pool_rd_data[6] o_pool_rd_data[8] o_pool_rd_data[9] o_pool_rd_data[11] o_pool_rd_data[13] o_pool_rd_data[14] o_pool_rd_data[15] o_pool_rd_data[16] o_pool_rd_data[17] o_pool_rd_data[18] o_pool_rd_data[19] o_pool_rd_data[20] o_pool_rd_data[25] o_pool_rd_data[26] o_pool_rd_data[28] o_pool_rd_data[29] o_pool_rd_data[33] o_pool_rd_data[35] o_pool_rd_data[36] o_pool_rd_data[37] o_pool_rd_data[38] o_pool_rd_data[41] o_pool_rd_data[43] o_pool_rd_data[44] o_pool_rd_data[45] o_pool_rd_data[46] o_pool_rd_data[47] o_pool_rd_data[48] o_pool_rd_data[49] o_pool_rd_data[51] o_pool_rd_data[52] o_pool_rd_data[54] o_pool_rd_data[55] o_pool_rd_data[56] o_pool_rd_data[58] o_pool_rd_data[59] o_pool_rd_data[61] o_pool_rd_data[62] o_pool_rd_data[64] o_pool_rd_data[65] o_pool_rd_data[66] o_pool_rd_data[67] o_pool_rd_data[68] o_pool_rd_data[70] o_pool_rd_data[71] o_pool_rd_data[72] o_pool_rd_data[73] o_pool_rd_data[74] o_pool_rd_data[75] o_pool_rd_data[77] o_pool_rd_data[78] o_pool_rd_data[79] o_pool_rd_data[80] o_pool_rd_data[81] o_pool_rd_data[82] o_pool_rd_data[83] o_pool_rd_data[84] o_pool_rd_data[85] o_pool_rd_data[86] o_pool_rd_data[87] o_pool_rd_data[88] o_pool_rd_data[89] o_pool_rd_data[90] o_pool_rd_data[91] o_pool_rd_data[92] o_pool_rd_data[93] o_pool_rd_data[94] o_pool_rd_data[95] o_pool_rd_data[96] o_pool_rd_data[97] o_pool_rd_data[98] o_pool_rd_data[99] o_pool_rd_data[101] o_pool_rd_data[102] o_pool_rd_data[103] o_pool_rd_data[104] o_pool_rd_data[105] o_pool_rd_data[106] o_pool_rd_data[107] o_pool_rd_data[108] o_pool_rd_data[109] o_pool_rd_data[110] o_pool_rd_data[111] o_pool_rd_data[112] o_pool_rd_data[113] o_pool_rd_data[114] o_pool_rd_data[115] o_pool_rd_data[116] o_pool_rd_data[117] o_pool_rd_data[118] o_pool_rd_data[119] o_pool_rd_data[121] o_pool_rd_data[122] o_pool_rd_data[123] o_pool_rd_data[124] o_pool_rd_data[125] o_pool_rd_data[126] o_pool_rd_data[127] o_pool_rd_data[128] o_pool_rd_data[129] o_pool_rd_data[130] o_pool_rd_data[131] o_pool_rd_data[132] o_pool_rd_data[133] o_pool_rd_data[134] o_pool_rd_data[135] o_pool_rd_data[136] o_pool_rd_data[137] o_pool_rd_data[138] o_pool_rd_data[139] o_pool_rd_data[140] o_pool_rd_data[141] o_pool_rd_data[142] o_pool_rd_data[143] o_pool_rd_data[144] o_pool_rd_data[145] o_pool_rd_data[146] o_pool_rd_data[147] o_pool_rd_data[148] o_pool_rd_data[149] o_pool_rd_data[150] o_pool_rd_data[151] o_pool_rd_data[152] o_pool_rd_data[153] o_pool_rd_data[154] o_pool_rd_data[155] o_pool_rd_data[156] o_pool_rd_data[157] o_pool_rd_data[158] o_pool_rd_data[159] o_pool_rd_data[160] o_pool_rd_data[161] o_pool_rd_data[162] o_pool_rd_data[163] o_pool_rd_data[164] o_pool_rd_data[165] o_pool_rd_data[166] o_pool_rd_data[168] o_pool_rd_data[169] o_pool_rd_data[170] o_pool_rd_data[171] o_pool_rd_data[172] o_pool_rd_data[173] o_pool_rd_data[174] o_pool_rd_data[175] o_pool_rd_data[176] o_pool_rd_data[177] o_pool_rd_data[178] o_pool_rd_data[179] o_pool_rd_data[180] o_pool_rd_data[181] o_pool_rd_data[182] o_pool_rd_data[183] o_pool_rd_data[184] o_pool_rd_data[185] o_pool_rd_data[187] o_pool_rd_data[188] o_pool_rd_data[189] o_pool_rd_data[190] o_pool_rd_data[192] o_pool_rd_data[193] o_pool_rd_data[194] o_pool_rd_data[195] o_pool_rd_data[196] o_pool_rd_data[197] o_pool_rd_data[198] o_pool_rd_data[199] o_pool_rd_data[200] o_pool_rd_data[201] o_pool_rd_data[202] o_pool_rd_data[204] o_pool_rd_data[205] o_pool_rd_data[206] o_pool_rd_data[207] o_pool_rd_data[208] o_pool_rd_data[209] o_pool_rd_data[210] o_pool_rd_data[211] o_pool_rd_data[212] o_pool_rd_data[213] o_pool_rd_data[214] o_pool_rd_data[215] o_pool_rd_data[216] o_pool_rd_data[217] o_pool_rd_data[219] o_pool_rd_data[220] o_pool_rd_data[221] o_pool_rd_data[222] o_pool_rd_data[223] o_pool_rd_data[224] o_pool_rd_data[225] o_pool_rd_data[226] o_pool_rd_data[227] o_pool_rd_data[229] o_pool_rd_data[230] o_pool_rd_data[231] o_pool_rd_data[232] o_pool_rd_data[233] o_pool_rd_data[234] o_pool_rd_data[235] o_pool_rd_data[238] o_pool_rd_data[239] o_pool_rd_data[240] o_pool_rd_data[241] o_pool_rd_data[248] o_pool_rd_data[250] o_pool_rd_data[251] o_pool_rd_data[252] o_pool_rd_data[253] o_pool_rd_data[254] o_pool_rd_data[255]}
   1655 {o_pool_rd_data[218]}
