@@ -30,9 +30,14 @@ export MACRO_PLACE_HALO   = 2 2
 # has 212 of them on its 33.6 um edge, 0.024 um from the ends of its M4 supply
 # rails. With a 2 um halo the macro placer set such pin edges 4 to 5 um apart,
 # and the router left over 600 violations there in dbl_repl and dbl_data. A 6 um
-# side halo halves them but does not clear them, and both units keep it.
-ifneq ($(filter $(DESIGN_NAME),dbl_repl dbl_data),)
+# side halo halves them but does not clear them. dbl_repl keeps 6 um, and
+# dbl_data takes 8 um, which also cleared 3 violations that 6 um left beside
+# one pin of its response buffer.
+ifeq ($(DESIGN_NAME),dbl_repl)
 export MACRO_PLACE_HALO   = 6 2
+endif
+ifeq ($(DESIGN_NAME),dbl_data)
+export MACRO_PLACE_HALO   = 8 2
 endif
 
 # The violations were found only where an M5 track crosses the pin column,
