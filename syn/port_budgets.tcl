@@ -40,12 +40,14 @@ foreach unit $units {
   read_verilog [file join $build $unit $unit.v]
 }
 
-# Layout puts a buffer on every port of a unit, so the top is timed with one
-# on each unit pin, and with a second that stands for the pin wire and for the
-# gap between the late and early clock at the flop that the port delays count
-# from, which the layout's timing charges to each half. A feed-through then
-# carries what it has in its layout.
+# Layout puts a buffer on every port of a unit and wires it to the pin, and
+# its timing charges each half with the gap between the late and the early
+# clock at the flop that the port delays count from (23 to 29 ps at WC in
+# dbl_data). The routed feed-throughs of dbl_data took 40 to 80 ps per port
+# for these beyond their logic. The top is therefore timed with a chain of four
+# buffers on each unit pin, about 95 ps without wires.
 set port_buffer BUFx6f_ASAP7_75t_R
+set port_stages 4
 
 # Top with port buffers
 set source [open [file join $build $top $top.v] r]
@@ -68,16 +70,25 @@ foreach line $lines {
     set index 0
     foreach bit $bits {
       set bit [string trim $bit]
+      # Chain from the top net to the unit pin, or back for an output
+      set nets [list $bit]
+      for {set stage 1} {$stage < $port_stages} {incr stage} {
+        lappend nets "pbn_${instance}_${port}_${index}_$stage"
+      }
       set wire "pb_${instance}_${port}_$index"
-      set inner "pbi_${instance}_${port}_$index"
-      set cell "pbc_${instance}_${port}_$index"
-      lappend added "  wire $wire;" "  wire $inner;"
-      if {[string match i_* $port]} {
-        lappend added "  $port_buffer ${cell}_outer (.A($bit), .Y($inner));" \
-                      "  $port_buffer ${cell}_inner (.A($inner), .Y($wire));"
-      } else {
-        lappend added "  $port_buffer ${cell}_inner (.A($wire), .Y($inner));" \
-                      "  $port_buffer ${cell}_outer (.A($inner), .Y($bit));"
+      lappend nets $wire
+      foreach net [lrange $nets 1 end] {
+        lappend added "  wire $net;"
+      }
+      for {set stage 0} {$stage < $port_stages} {incr stage} {
+        set cell "pbc_${instance}_${port}_${index}_$stage"
+        set near [lindex $nets $stage]
+        set far [lindex $nets [expr {$stage + 1}]]
+        if {[string match i_* $port]} {
+          lappend added "  $port_buffer $cell (.A($near), .Y($far));"
+        } else {
+          lappend added "  $port_buffer $cell (.A($far), .Y($near));"
+        }
       }
       lappend renamed $wire
       incr index
@@ -125,7 +136,7 @@ proc border_times {pin} {
       set buffer [get_cells -of_objects $other]
     }
   }
-  set buffer [get_cells [regsub {_inner$} [get_full_name $buffer] _outer]]
+  set buffer [get_cells [regsub {_[0-9]+$} [get_full_name $buffer] _0]]
   if {[get_property $pin direction] eq "input"} {
     set outer [get_pins -of_objects $buffer -filter "direction == input"]
     return [list [get_property $outer arrival_max] [get_property $outer required_max]]
