@@ -169,9 +169,10 @@ State             Action                                           Exit conditio
 
 ``o_refresh_busy`` is high in every state but ``S_IDLE``, and ``o_adm_stop``
 from ``S_STOP`` to ``S_DONE``. Both fall together in the cycle after
-``S_DONE``. A shadow key word written after ``S_KEY`` clears the committed
-flag, and ``S_SWAP`` then waits for the next commit with ``o_key_request``
-high. Every exit condition carries an assertion, and reset returns the
+``S_DONE``. ``o_adm_stop`` is a register loaded from the next state, which
+keeps the state decode out of the admission path. A shadow key word written
+after ``S_KEY`` clears the committed flag, and ``S_SWAP`` then waits for the
+next commit with ``o_key_request`` high. Every exit condition carries an assertion, and reset returns the
 sequencer to ``S_IDLE`` from any state.
 
 The neighbouring units must keep these rules, so that no step is passed on a
@@ -857,6 +858,9 @@ order allows it:
 * An entry whose waits are met in this cycle (its victim resolved by this
   cycle's pulse) takes part only in a lowest-index pick among the entering
   entries, and that pick is used when no entry of the set passes the quota.
+* The read request of an entry takes no field of the decision in the same
+  cycle. A replay primary arrives only while its entry replays
+  (``a_primary_replaying``), never in ``P_WAIT``.
 * Each entry reads its partition's flag from the four registered quota
   vectors, and the bind of the previous cycle selects among the four
   results.
@@ -882,8 +886,11 @@ below and from above the binding partition's minimum. After a bind the
 registered partition of that bind selects among them. A free in the previous
 cycle is counted before the registers. Each of the four tests is computed
 for no free, for a free in its own partition, and for a free in another
-partition at or below its minimum or above it, and the free tracker's
-partition selects at the register input. The test in use is thus exactly
+partition at or below its minimum or above it. The free tracker's partition
+selects among the three free cases whatever the handshake, and the free flag
+only chooses between that result and the no-free case at the register input,
+because the flag follows the data store's ready for the beat in the read data
+register. The test in use is thus exactly
 the rule on the current counts (``a_quota_exact``), except in the cycle after
 a change of the limits. A partition below its minimum is never held off by
 the binds of other partitions while a tracker is free.
@@ -1158,7 +1165,18 @@ head is not blocked by the same-address order, it is below its entry limit
 and neither ``i_part_hold`` nor ``i_adm_stop`` applies to it. A waiting
 partition that holds grants is passed over by fewer than ``PARTITIONS``
 shared grants made while it is eligible, which ``a_bypass_bound`` of
-``dbl_ingress_arb`` checks. Eligibility is registered one cycle ahead, so an
+``dbl_ingress_arb`` checks.
+
+The search takes the eligible partitions in this order: those with grants
+left at or after the search start, the others with grants left, the rest at or
+after the start, and then the rest, each group by partition number. The order
+depends on registers only, so ``dbl_ingress_arb`` forms it as a matrix of
+partition pairs ahead of eligibility, and a grant is one masked reduction of
+the eligible partitions (``a_pick_order`` compares it with four lowest-first
+searches). The same-address blocked bit of each queue head is a register of
+``dbl_ingress_queue``, loaded from the head that the partition has in the
+next cycle (``a_head_blocked``). The response room and its flags are formed
+for each kind of grant and selected by it. Eligibility is registered one cycle ahead, so an
 entry return takes effect one cycle late and a change of a maximum two
 cycles late. Apart from the quota rule of the interface specification,
 admission grants only while at least one entry is free, so a minimum raised
@@ -1277,7 +1295,9 @@ returned. A partial-write primary replays its own slot first, from the head of
 its chain. The link of that slot is written in every cycle in which one of its
 read beats is presented, before the data store takes the beat, so the beat
 handshake does not reach the link array. A hand-off uses the same link write
-port, so it waits for a cycle without such a beat. Waiters replay with ``err`` whenever
+port, so it waits for a cycle without such a beat. The written slot and link
+are formed for the beat's entry and for the handed entry apart, and the kind
+of the beat selects between them (``a_handoff_no_beat``). Waiters replay with ``err`` whenever
 the primary was answered MEM_ERR, and an installed data entry is released
 before they replay. An uncached write takes a WBB entry only in a cycle
 without an install-engine allocation. An entry counts only victim entries of

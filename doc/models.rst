@@ -352,13 +352,20 @@ Clean-Invalidate hit are not checked. Uncached service is one memory event,
 and it reserves no WBB entry. A waiting miss is handed the entry in the cycle
 it frees, so a new install cannot take it first, and walker operations are
 left to ``dbl_admit.m``.
+The data store's command queue and response buffer are not modelled, so the
+wait of a Read answered from memory for the answers of older decisions
+(interface specification, section 8.2) is checked only in simulation
+(``order_hit_before_miss``, ``order_hit_before_uncached`` and
+``order_random_fast_memory``).
 The WBB holds no data. A tracker replays one waiter at a time, so the squash
 of later replays is only in ``dbl_msg.m``. There is one partition, so the
 candidate is always ready and the stall for a missing candidate is not
 reached. ``o_rcmd`` is never full. There is one set per skew, so every line
 indexes the same two sets, and the install takes the lowest invalid of the
-four ways instead of choosing a skew. ``RC_SET_DIRTY`` takes effect in the
-decision cycle.
+four ways instead of choosing a skew. The start way of the interface
+specification, section 5.3, is not modelled. It changes only which invalid
+way is taken, after the claims of older installs have been removed from the
+way vector. ``RC_SET_DIRTY`` takes effect in the decision cycle.
 
 Three miss entries with the warm starts ran past the 300 s limit in the
 earlier tracker model, during the liveness check, so three new requests in
