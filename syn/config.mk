@@ -31,13 +31,14 @@ export MACRO_PLACE_HALO   = 2 2
 # rails. With a 2 um halo the macro placer set such pin edges 4 to 5 um apart,
 # and the router left over 600 violations there in dbl_repl and dbl_data. A 6 um
 # side halo halves them but does not clear them. dbl_repl keeps 6 um, and
-# dbl_data takes 8 um, which also cleared 3 violations that 6 um left beside
-# one pin of its response buffer.
+# dbl_data takes 10 um. There 6 um and 8 um each left a few violations beside
+# single pins of the response buffer, where the router found the pin hemmed in
+# by the rail ends of the macro.
 ifeq ($(DESIGN_NAME),dbl_repl)
 export MACRO_PLACE_HALO   = 6 2
 endif
 ifeq ($(DESIGN_NAME),dbl_data)
-export MACRO_PLACE_HALO   = 8 2
+export MACRO_PLACE_HALO   = 10 2
 endif
 
 # The violations were found only where an M5 track crosses the pin column,
