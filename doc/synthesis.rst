@@ -15,8 +15,8 @@ to 6 is the static timing of the synthesized netlist with estimated wires and
 an ideal clock. The reset input is not timed before placement.
 
 Two builds were synthesized, and the figures of sections 2 to 4 and of the
-first rows of section 6 come from one run of each on the RTL of this release
-(commit 3eff2c6, the last that changed ``rtl/``):
+first rows of section 6 come from one run of each on RTL ``3c24c82`` (the
+last commit that changed ``rtl/``):
 
 - the full-size slice, by ``make synth`` from ``rtl/dbl_full.f``
 - the 128 KB slice, by ``make synth-layout`` from ``rtl/dbl_layout.f``
@@ -29,9 +29,9 @@ is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 371,368 cells and 466 macros. Its worst slack is
-+35.7 ps, in ``u_mshr``, and no path misses the clock.
-The table below gives the figures of each unit from ``make synth``.
+The full-size build has 378,816 cells and 466 macros. Its worst slack is
++21.4 ps, in ``u_mshr``, and no path misses the clock. The table below gives
+the figures of each unit from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -44,49 +44,49 @@ The table below gives the figures of each unit from ``make synth``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 61,003
-     - 8,658
+     - 66,868
+     - 8,674
      - 10 fakeregfile_64x64
-     - 82
-     - ``u_ingress.u_out.out_req_r[72]``
+     - 176
+     - ``u_ingress.u_queue.succ_valid_r[28]``
    * - ``u_idx``
-     - 5,220
-     - 1,008
+     - 5,413
+     - 1,073
      - none
-     - 162
-     - ``u_idx.g_skew[0].u_perm.stage1_r[28]``
+     - 90
+     - ``u_idx.g_skew[0].u_perm.stage1_r[24]``
    * - ``u_tag``
-     - 59,277
-     - 3,244
+     - 60,372
+     - 3,292
      - 48 fakeram7_2048x39
-     - 284
-     - ``u_tag.u_conf.rank_r[23][4]``
+     - 86
+     - ``u_tag.u_ram.g_skew[1].g_way[4].u_ram.g_macro.u_hold.read_r``
    * - ``u_repl``
-     - 19,661
+     - 19,673
      - 3,735
      - 130 fakeregfile_128x64
-     - 93
-     - ``u_repl.u_exec.pair_r[90]``
+     - 240
+     - ``u_repl.u_draw.gen_count_r[41]``
    * - ``u_mshr``
-     - 108,339
-     - 12,448
+     - 108,907
+     - 12,689
      - 7 fakeregfile_32x46
-     - 36
-     - ``u_mshr.u_ent.u_read.quota_self_r[3]``
+     - 21
+     - ``u_mshr.u_ent.u_step.phase_r[37][1]``
    * - ``u_data``
-     - 91,791
-     - 10,487
+     - 91,290
+     - 10,503
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 252
-     - ``u_data.g_bank[2].g_half[0].u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro.addr_in[0]``
+     - 345
+     - ``u_data.g_bank[1].g_half[0].u_ram.g_macro.g_row[27].g_col[0].g_256x256.u_macro.ce_in``
    * - ``u_csr``
-     - 10,997
-     - 2,413
+     - 10,848
+     - 2,414
      - none
-     - 372
+     - 585
      - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 15,080
+     - 15,445
      - 
      - 
      - 
@@ -95,8 +95,8 @@ The table below gives the figures of each unit from ``make synth``.
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 302,359 cells and 78 macros. Its worst slack is
-+38.0 ps, in ``u_mshr``, and no path misses the clock. The table below
+The 128 KB build has 309,130 cells and 78 macros. Its worst slack is
++13.9 ps, in ``u_mshr``, and no path misses the clock. The table below
 gives the figures of each unit from ``make synth-layout``.
 
 .. list-table::
@@ -110,49 +110,49 @@ gives the figures of each unit from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 60,785
-     - 8,658
+     - 66,831
+     - 8,674
      - 10 fakeregfile_64x64
-     - 54
-     - ``u_ingress.u_out.out_req_r[44]``
+     - 248
+     - ``u_ingress.u_queue.succ_valid_r[19]``
    * - ``u_idx``
-     - 5,037
-     - 976
+     - 5,224
+     - 1,041
      - none
-     - 227
-     - ``u_idx.g_skew[0].u_perm.stage1_r[6]``
+     - 189
+     - ``u_idx.g_skew[1].u_perm.stage1_r[2]``
    * - ``u_tag``
-     - 47,544
-     - 2,908
+     - 48,354
+     - 2,956
      - 24 fakeram7_128x64
-     - 145
-     - ``u_tag.d_skew1_more_r``
+     - 169
+     - ``u_tag.d_count_tie_r``
    * - ``u_repl``
-     - 14,439
+     - 14,306
      - 3,511
      - 6 fakeregfile_128x64
-     - 277
-     - ``u_repl.u_exec.pair_r[102]``
+     - 179
+     - ``u_repl.u_exec.pair_r[76]``
    * - ``u_mshr``
-     - 106,195
-     - 12,278
+     - 107,519
+     - 12,521
      - 7 fakeregfile_32x46
-     - 38
-     - ``u_mshr.u_ent.u_step.phase_r[3][0]``
+     - 14
+     - ``u_mshr.u_ent.u_chain.inflight_r[20][5]``
    * - ``u_data``
-     - 43,026
-     - 10,431
+     - 41,179
+     - 10,191
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 454
-     - ``u_data.u_rsp.buf_count_r[6]``
+     - 537
+     - ``u_data.fwd1_data_r[59]``
    * - ``u_csr``
-     - 10,788
-     - 2,409
+     - 10,989
+     - 2,410
      - none
-     - 624
-     - ``u_csr.u_walk.lock_clear_r``
+     - 564
+     - ``u_csr.u_walk.fill_clear_r``
    * - ``top``
-     - 14,545
+     - 14,728
      - 
      - 
      - 
@@ -168,14 +168,14 @@ below gives the worst slack of the paths that end in the stage registers of
 =====================================  ==============  =====================
 Stage                                  ``make synth``  ``make synth-layout``
 =====================================  ==============  =====================
-Stage 1, rounds 0 to 2 (``stage1_r``)  162             227
-Stage 2, rounds 3 to 5 (``stage2_r``)  799             884
+Stage 1, rounds 0 to 2 (``stage1_r``)  90              189
+Stage 2, rounds 3 to 5 (``stage2_r``)  764             806
 =====================================  ==============  =====================
 
 Stage 1 starts at the conflict engine state of ``dbl_tag``
 (``u_tag.u_conf.state_r``) and stage 2 at the tweak register of stage 1
 (``tweak1_r``). Both stages meet the clock, stage 1 of the full-size build
-with the least margin (162 ps).
+with the least margin (90 ps).
 
 5. Timing Changes
 =================
@@ -349,7 +349,7 @@ Register                ``make synth``  ``make synth-layout``
 ================
 
 No path misses the clock in the runs of sections 2 and 3. The table below
-lists the paths that missed it in earlier runs of this release's work.
+lists the paths that missed it in earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -358,24 +358,49 @@ lists the paths that missed it in earlier runs of this release's work.
    * - Path
      - Slack (full, 128 KB)
      - Cause and state
+   * - ``u_idx.u_refresh.state_r`` to ``u_ingress.u_out.out_req_r`` and
+       ``skid_req_r``
+     - met, met
+     - Missed by 128.4 ps at full size on RTL ``fef1121``, through the
+       admission stop that ``dbl_idx`` decoded from the refresh state. Neither
+       file had changed since RTL ``3eff2c6`` (+82.3 ps), so the path had
+       moved with the synthesis of the rest. The stop is now a register
+       loaded from the next state.
+   * - ``u_ingress.u_queue.blocked_r`` to ``u_ingress.u_arb.room_r``
+     - met, met
+     - Missed by 96.4 ps at full size on RTL ``fef1121``, where synthesis
+       had merged the select of three room differences into one subtractor
+       with the grant on its carry chain. The room is now selected by an
+       AND-OR, the grant is one masked reduction, and each head's blocked
+       bit is registered.
+   * - ``u_mshr.r_ent_r`` to ``u_mshr.u_ent.u_read.quota_below_r`` and
+       ``quota_self_r``
+     - met, met
+     - Missed by 36.2 ps at full size on RTL ``fef1121``. The free forms of
+       the quota now come from the tracker's partition alone.
+   * - ``u_tag.u_dec.dec_r`` to ``u_mshr.u_ent.u_step.phase_r``
+     - met, met
+     - Missed by 13.7 ps at full size on RTL ``fef1121``. A waiting entry's
+       read request no longer looks at the replay of the same cycle, which
+       took the decision off the read pick.
    * - ``u_mshr.r_ent_r`` to ``u_mshr.u_ent.u_chain.cursor_r``
      - met, met
      - The read entry of ``dbl_mshr`` into the chain cursors of the miss
        entries. Missed by 17.2 ps at full size in the run after the merge of
-       the write-back reservation. The worst endpoints of ``u_mshr`` are now
-       +35.7 ps and +38.0 ps (sections 2 and 3), in the tracker quota and
+       the write-back reservation. The worst endpoints of ``u_mshr`` were
+       +35.7 ps and +38.0 ps on RTL ``3eff2c6``, in the tracker quota and
        the entries' phase registers.
    * - ``u_ingress.u_queue.blocked_r`` to ``u_ingress.u_out.out_req_r``
      - -160.0, met
      - Missed in the run of the tag compare change before the merge, whose
        ``dbl_ingress`` RTL was that of the run before it (+59.4 ps). The
-       worst endpoint of ``u_ingress`` has +82.3 ps at full size in the run
-       of section 2.
+       worst endpoint of ``u_ingress`` had +82.3 ps at full size on RTL
+       ``3eff2c6``.
    * - ``u_mshr.r_ent_r`` to the chip enables of the ``u_data`` macros
      - -81.6, met
      - Missed in the same run, with ``dbl_mshr`` and ``dbl_data`` unchanged
-       (+303.7 ps before). The worst endpoint of ``u_data`` has +251.9 ps at
-       full size in the run of section 2.
+       (+303.7 ps before). The worst endpoint of ``u_data`` had +251.9 ps at
+       full size on RTL ``3eff2c6``.
    * - ``u_tag.cmp_set_r`` to ``u_tag.d_hit_r``
      - 344.2, 617.3
      - Missed by 64.3 ps at full size before the forwarded words were
@@ -404,14 +429,16 @@ lists the paths that missed it in earlier runs of this release's work.
      - Missed by 0.8 ps and 36 ps in earlier runs. The reserve sum is now
        registered (section 5).
 
-The slack of the rows below the first four comes from the runs of section
-5.1 and that of the second to fourth rows from the runs of the tag compare
-change, because the reports give only the ten worst endpoints of each unit.
+The slack of the first four rows comes from the runs of sections 2 and 3,
+that of the fifth from the runs on RTL ``3eff2c6``, that of the sixth to
+eighth from the runs of the tag compare change, and that of the rest from the
+runs of section 5.1, because the reports give only the ten worst endpoints of
+each unit.
 
 Synthesis trades spare time for area, so a path that is not changed can move
-by 200 ps or more between runs of slightly different RTL, as the second and
-third rows show. A second run of ``make synth`` on the same RTL gave the same
-figures, so the moves come from the RTL and not from the run.
+by 200 ps or more between runs of slightly different RTL, as the first, sixth
+and seventh rows show. A second run of ``make synth`` on the same RTL gave
+the same figures, so the moves come from the RTL and not from the run.
 
 7. Layout
 =========
@@ -419,12 +446,14 @@ figures, so the moves come from the RTL and not from the run.
 The 128 KB build has about 300,000 cells, far past the 40,000 cells that the
 layout flow takes as one block, so it is laid out unit by unit. Each of the
 seven units is synthesized from ``rtl/dbl_layout.f`` with itself as the top,
-with the script, libraries and constraints of ``make synth-layout``. The stock
-OpenROAD flow then floorplans, places, builds the clock tree, routes and
-extracts each unit from that netlist, and merges its GDS. ``make pnr`` runs
+with the script and libraries of ``make synth-layout`` and the constraints of
+section 7.1. The stock OpenROAD flow then floorplans, places, builds the clock
+tree, routes and extracts each unit from that netlist, and merges its GDS.
+``make pnr`` runs
 every unit and ``make pnr UNIT=dbl_tag`` runs one. One ``syn/config.mk``
 holds the layout settings of all units, with the unit named by
-``DESIGN_NAME``, and ``syn/dbl_top.sdc`` is the only constraint file.
+``DESIGN_NAME``. ``syn/dbl_top.sdc`` holds the constraints of all builds and
+reads the port budgets of the unit being laid out from ``syn/budgets``.
 
 A unit passes when every signal net is routed, the router leaves no DRC
 violation, and no setup or hold slack is negative at either corner. Its
@@ -434,8 +463,8 @@ missing.
 7.1 Constraints
 ---------------
 
-The constraints below apply at the ports of each unit as they do at the
-ports of the slice.
+The constraints below apply at the ports of the slice, and at the ports of
+each unit that connect to them.
 
 ==============================  ===================
 Constraint                      Value
@@ -449,9 +478,65 @@ Input driver                    BUFx2_ASAP7_75t_R
 Output load                     2 fF
 ==============================  ===================
 
-A path that crosses a unit border is timed as two halves, each with the port
-delays above. The whole path is timed only in the flat netlist of
-``make synth-layout``.
+Every other port of a unit connects to another unit, directly or through the
+glue gates of ``dbl_top``, and has a budget: the time after the clock edge at
+which its signal crosses the border. The driving unit must deliver the signal
+by its budget (output delay = period - budget), and the loading unit has the
+rest of the period (input delay = budget). Both ends of a crossing read one
+budget, or the loading end a later one, so when both halves meet their unit's
+sign-off the whole path meets the period, up to what the top adds between the
+units (below). Budgets are in ``syn/budgets/NAME.sdc``, one file per unit,
+written by ``make budgets``, which also records the RTL commit they were
+derived from. ``make pnr`` fails when that is not the RTL it lays out.
+
+``make budgets`` synthesizes each unit alone without budgets, as layout would,
+and the top with the units as black boxes. It then times the seven netlists
+together at the slow corner, with an ideal clock and without wires, and with
+a chain of four buffers on each unit pin (about 95 ps). They stand for the
+port buffer that layout adds, the wire to the pin, and the gap between the
+late and the early clock at the flop that the port delays count from, which
+the layout's timing charges to each half (23 to 29 ps at WC in
+``dbl_data``). For each crossing, ``syn/port_budgets.tcl`` takes the latest
+arrival at the port and the required time there, and shares the slack of the
+path between the two sides in proportion to their delays, each end of the
+path counted 250 ps longer. A
+feed-through of a unit (an input that reaches an output through logic alone)
+therefore gets at least its own delay between its two budgets, and short
+halves still get a share of the slack. The flat netlist of ``make
+synth-layout`` is optimised across the unit borders and keeps no unit ports,
+so the times at the ports cannot be read from it.
+
+The table below gives the delays of a port between units.
+
+==============================  ====================================
+Constraint                      Value
+==============================  ====================================
+Input delay, maximum            Budget
+Output delay, maximum           2,500 ps - budget
+Input delay, minimum            20 ps
+Output delay, minimum           -20 ps
+Reference of the delays         Clock pin of the unit's first flop
+                                by name (``-reference_pin``)
+==============================  ====================================
+
+A budgeted delay counts from the clock at one flop of the unit and not from
+the clock port. Before the clock tree that clock is ideal.
+Once the tree is built, the budgeted delays follow the unit's own latency at
+each corner, as in a slice whose top tree brings the clock to the flops of all
+units at the same time. The minimum delay of a crossing is 20 ps at both
+ends: the driving unit must not change its output earlier than 20 ps after
+its own clock, and the loading unit is given that much. Hold repair then pads
+only the paths that are short against the unit's own tree, not every input of
+a unit with a deep tree.
+
+The unit sign-off therefore covers every path inside a unit, each half of
+every path between units against its budget, and the paths from and to the
+slice ports against the clock at the unit's port, at both corners with
+extracted wires and the unit's own tree. It does not cover the top: the wires
+and buffers between unit pins, the glue gates of ``dbl_top``, and the top
+clock tree, with the skew between unit trees that it leaves and the insertion
+delay that it adds to the paths of the slice ports. ``make pnr-assembly``
+times the routed units together as a check of the budgets (section 7.5).
 
 The reset input is the one timing exception. It is cut from timing while the
 SDC is read with ``PRE_PLACEMENT`` set, because the reset net has no buffer
@@ -480,7 +565,8 @@ Variable                   Value                   Use
 ``GDS_ALLOW_EMPTY``        ``fake.*``              The macros have no GDS
 ``MACRO_PLACE_HALO``       2 um, 2 um              Keep-out around each macro,
                                                    6 um beside the macros of
-                                                   ``dbl_repl`` and
+                                                   ``dbl_repl`` and 10 um
+                                                   beside those of
                                                    ``dbl_data``
 ``CORE_UTILIZATION``       40 %                    Core size from cell area
 ``PLACE_DENSITY``          0.50                    Target density of placement
@@ -530,6 +616,10 @@ Unit          RTL          Halo (x, y)     Pin columns        Violations
 ``dbl_data``  ``92edb31``  2 um, 2 um      between M5 tracks  0
 ``dbl_data``  ``ffb1dfa``  2 um, 2 um      between M5 tracks  27
 ``dbl_data``  ``3eff2c6``  6 um, 2 um      between M5 tracks  0
+``dbl_data``  ``fef1121``  6 um, 2 um      between M5 tracks  3
+``dbl_data``  ``fef1121``  8 um, 2 um      between M5 tracks  0
+``dbl_data``  ``3c24c82``  8 um, 2 um      between M5 tracks  6
+``dbl_data``  ``3c24c82``  10 um, 2 um     between M5 tracks  0
 ============  ===========  ==============  =================  ==========
 
 The run of ``dbl_data`` with the 6 um halo was stopped after three rounds of
@@ -545,13 +635,41 @@ x = 349.3 um, 2.3 um from the back of its column 0, and 16 in one spot
 between macro corners near (291, 190) um. With the move, the runs of
 ``dbl_repl`` left no violation. On the release RTL ``dbl_data`` kept 27 on
 M4, at the pin column of ``u_rsp.u_buf`` column 7 near x = 42.3 um, which the
-6 um halo cleared.
+6 um halo cleared. With the port budgets, on RTL ``fef1121``, it kept 3
+with the 6 um halo, on M4 beside one pin of ``u_rsp.u_buf`` column 2 at
+x = 177.2 um, where the wire to the pin came within the spacing of the
+macro's VDD rail end, and the 8 um halo cleared them. On RTL ``3c24c82`` the
+8 um halo left 6 at one pin each of columns 6 and 7 (y = 234 um), which the
+router reported as hemmed in by supply wires, and the 10 um halo cleared
+them.
 
-Most of the hold repair falls on paths from the input ports, because their
-minimum input delay is 50 ps while the clock reaches the registers of a
-large unit several hundred ps after the port (570 ps at ``u_cmdq.mem_r`` in
-``dbl_data``). The hold repair of the flow stops at its default buffer
-count. On RTL ``5a1fac3``, ``dbl_data`` reached that count in both of
+Most of the hold repair falls on paths from the slice's input ports, whose
+minimum delay of 50 ps counts from the clock at the unit's port while the
+unit's tree reaches its registers several hundred ps later, and on inputs
+whose registers the tree builder has clocked later than the unit's reference
+flop. The ports between units count their minimum delay from the reference
+flop, so their paths are padded only for that difference. The table below
+compares the layout of ``dbl_tag`` on RTL ``3eff2c6`` under the port budgets
+(as derived then, with two buffers on each pin) and under the slice's port
+delays on every port, as the layouts were made before the budgets
+(``PORT_BUDGETS=0``).
+
+==================================  ==============  ==================
+Figure                              Budgets         Slice delays
+==================================  ==============  ==================
+Hold buffers                        1,278           8,495
+Area of cells and macros (um2)      14,887          15,537
+Setup slack WC, BC (ps)             96.2, 185.2     295.0, 936.0
+Hold slack (ps)                     22.5            36.6
+==================================  ==============  ==================
+
+The setup slack is smaller under the budgets because each half of a path
+between units now has its share of the period and no longer 2,000 ps. The
+budgets are fixed times at both corners, so at BC the setup slack of the
+ports' paths grows far less than that of the paths inside a unit.
+
+The hold repair of the flow stops at its default buffer
+count. Before the budgets, on RTL ``5a1fac3``, ``dbl_data`` reached that count in both of
 its repair passes and was left with a hold slack of -312.4 ps at WC and
 -175.3 ps at BC (TNS -51,301 ps and -17,780 ps), on paths such as
 ``i_trk_cmd`` to ``u_cmdq.mem_r``. ``syn/hold_repair.tcl`` therefore repairs
@@ -580,23 +698,23 @@ the signal nets that have no wire.
 RTL gives the last commit that changed ``rtl/`` when the unit was
 synthesized for its run, which ``make pnr`` records in
 ``build/pnr/NAME/rtl_commit``. A run from RTL with local changes is marked
-``-dirty`` there. Every unit of the table meets sign-off. The RTL of this
-release is ``3eff2c6``. ``dbl_ingress``, ``dbl_idx``, ``dbl_tag`` and
-``dbl_csr`` were laid out from ``ffb1dfa``, and no file of these four units
-changed between the two commits.
+``-dirty`` there. Every unit of the table meets sign-off, with the budgets
+of section 7.1 derived from the same RTL. The wall times of the runs, at
+three threads each with two units at a time on a shared machine, were 63 s
+(``dbl_idx``) to 534 s (``dbl_mshr``), each with its synthesis.
 
 .. pnr-table-start
 
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
 Unit             RTL          Cells    Area (um2)  Util. (%)  Setup WC  TNS WC  Setup BC  TNS BC  Hold  DRC  Unrouted  Result
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
-``dbl_ingress``  ``ffb1dfa``  62,378   11,527      44.6       458.9     0.0     1114.9    0.0     30.6  0    0         met
-``dbl_idx``      ``ffb1dfa``  5,635    857         43.6       831.8     0.0     1430.7    0.0     30.4  0    0         met
-``dbl_tag``      ``ffb1dfa``  50,619   15,537      42.6       295.0     0.0     936.0     0.0     36.6  0    0         met
-``dbl_repl``     ``3eff2c6``  18,385   5,122       49.4       51.4      0.0     903.0     0.0     24.4  0    0         met
-``dbl_mshr``     ``3eff2c6``  110,136  16,543      46.6       137.6     0.0     891.4     0.0     33.9  0    0         met
-``dbl_data``     ``3eff2c6``  44,702   58,800      43.5       247.5     0.0     902.2     0.0     27.6  0    0         met
-``dbl_csr``      ``ffb1dfa``  12,037   1,792       46.4       807.7     0.0     1341.9    0.0     40.2  0    0         met
+``dbl_ingress``  ``3c24c82``  68,198   11,816      42.9       145.6     0.0     274.7     0.0     23.0  0    0         met
+``dbl_idx``      ``3c24c82``  6,104    896         42.4       209.9     0.0     281.4     0.0     24.7  0    0         met
+``dbl_tag``      ``3c24c82``  50,812   14,976      40.9       148.5     0.0     219.2     0.0     22.0  0    0         met
+``dbl_repl``     ``3c24c82``  18,381   4,404       42.5       130.2     0.0     229.5     0.0     21.6  0    0         met
+``dbl_mshr``     ``3c24c82``  110,339  15,501      43.4       82.8      0.0     249.3     0.0     25.0  0    0         met
+``dbl_data``     ``3c24c82``  45,418   56,571      41.8       73.7      0.0     208.9     0.0     23.1  0    0         met
+``dbl_csr``      ``3c24c82``  11,760   1,732       45.2       146.0     0.0     228.8     0.0     21.8  0    0         met
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
 
 .. pnr-table-end
@@ -624,14 +742,58 @@ File                                     Contents
                                          last pass
 =======================================  ======================================
 
+``make budgets`` leaves the arrival, required time, slack and budget of each
+crossing pin in ``build/budgets/budgets.rpt``, and ``make pnr-assembly`` its
+logs in ``build/assembly``.
+
+7.5 Assembled Timing
+--------------------
+
+``make pnr-assembly`` times the seven routed units together, once at each
+corner, as a check of the budgets. Each unit is its routed netlist with the
+wires extracted by its layout run, as kept in ``build/pnr/NAME/signoff``,
+under the top netlist of ``make budgets``. The clock of each unit starts at
+the root of its tree, with a source latency that brings the flop its budgets
+count from to the latest such flop of all units, as a top tree that balances
+the units would. The paths from and to the slice ports are left out, because
+they would move with that insertion delay, and they are signed off in the
+units. The target fails on negative setup or hold slack at the cells that a
+unit input driven by another unit reaches, and it also gives the worst slack
+of all paths between registers.
+
+The run leaves out the wires and buffers of the top between unit pins (the
+glue gates of ``dbl_top`` are timed without wires), the skew that a real top
+tree would leave between the units, and the paths from and to the slice
+ports.
+
+The table below gives the figures of ``make pnr-assembly`` on the layouts of
+section 7.3 (``build/assembly/WC.log`` and ``BC.log``). The worst path
+between units at WC runs from the read entry of ``dbl_mshr``
+(``u_mshr.r_ent_r``) over ``i_rbeat`` into a data macro of ``dbl_data``. The
+loop from ``dbl_mshr`` through the read-beat ready of ``dbl_data`` and back
+into the read issue of ``dbl_mshr`` has more than 434 ps there. The
+balancing latencies range from 0 ps (``dbl_data``) to 384 ps (``dbl_idx``) at
+WC.
+
+==============================================  ===========  ===========
+Figure                                          WC           BC
+==============================================  ===========  ===========
+Worst setup slack behind inputs from units      411.8 ps     1,442.6 ps
+Worst hold slack behind inputs from units       131.7 ps     57.0 ps
+Worst setup slack between registers             383.0 ps     1,442.6 ps
+Worst hold slack between registers              34.7 ps      26.0 ps
+Tree latency at the reference flops             86 to 470    51 to 255
+                                                ps           ps
+Wall time                                       59 s         67 s
+==============================================  ===========  ===========
+
 8. Equivalence and Gate-Level Simulation
 ========================================
 
 The synthesized 128 KB build and the seven routed units were proved equal to
 their RTL, and the synthesized netlist ran one top-level test from unknown
 register values with the ASAP7 cell models. The last runs were made on RTL
-3eff2c6, the RTL of this release. The RTL is named here by the last commit
-that changed ``rtl/``. These runs are outside CI, and
+3c24c82. The RTL is named here by the last commit that changed ``rtl/``. These runs are outside CI, and
 ``tools/README.rst`` gives the tool behind each step. Sections 8.3 and 8.4
 give the results.
 
@@ -775,16 +937,26 @@ Proof            RTL      Netlist                   Exit  Wall time
 ``dbl_repl``     3eff2c6  18,385 cells, 6 macros    0, 0  7 s, 1 s
 ``dbl_data``     3eff2c6  44,702 cells, 31 macros   0, 0  15 s, 3 s
 ``dbl_mshr``     3eff2c6  110,136 cells, 7 macros   0, 0  43 s, 8 s
+128 KB slice     3c24c82  309,130 cells, 78 macros  0     210 s
+``dbl_idx``      3c24c82  6,104 cells               0, 0  5 s, 1 s
+``dbl_csr``      3c24c82  11,760 cells              0, 0  13 s, 2 s
+``dbl_tag``      3c24c82  50,812 cells, 24 macros   0, 0  22 s, 3 s
+``dbl_ingress``  3c24c82  68,198 cells, 10 macros   0, 0  51 s, 13 s
+``dbl_repl``     3c24c82  18,381 cells, 6 macros    0, 0  12 s, 6 s
+``dbl_data``     3c24c82  45,418 cells, 31 macros   0, 0  26 s, 4 s
+``dbl_mshr``     3c24c82  110,339 cells, 7 macros   0, 0  63 s, 15 s
 ===============  =======  ========================  ====  ===========
 
-The unit proofs of RTL 3eff2c6 take the layouts of section 7.3. Those of
-``dbl_ingress``, ``dbl_idx``, ``dbl_tag`` and ``dbl_csr`` were made from RTL
-ffb1dfa, and the synthesis of each from RTL 3eff2c6 gave the netlist of its
-layout byte for byte, as the first step requires. The slice netlist of RTL
-3eff2c6 is byte for byte that of ``make synth-layout``. All seven units also
-passed both steps on RTL 92edb31, 7a02ce7 and 1be8ff8 with the layouts of
-those RTLs. Each unit run took between 10 s and 198 s with its
-synthesis, and a slice run 6 to 10 minutes with its synthesis and the
+The unit proofs of RTL 3c24c82 take the layouts of section 7.3, made with
+the port budgets of that RTL, and the synthesis of each unit gave the netlist
+of its layout byte for byte, as the first step requires. The slice netlist of
+RTL 3c24c82 is byte for byte that of ``make synth-layout``. The unit proofs
+of RTL 3eff2c6 in the table took the layouts made before the port budgets,
+those of ``dbl_ingress``, ``dbl_idx``, ``dbl_tag`` and ``dbl_csr`` from RTL
+ffb1dfa. All seven units also passed both steps on RTL 92edb31, 7a02ce7 and
+1be8ff8 with the layouts of those RTLs, and on RTL 3eff2c6 with its layouts
+under the port budgets. On RTL 3c24c82 the seven unit runs took 366 s in all
+with their syntheses, and the slice run 427 s with its synthesis and the
 gate-level test.
 
 Before the don't-care rule, the slice proof on RTL 92edb31 ended without an
@@ -824,18 +996,18 @@ the first edge with reset released. The control outputs are ``o_req_ready``,
 ``o_axi_arvalid``, ``o_axi_rready``, ``o_apb_pready``, ``o_apb_pslverr`` and
 ``o_irq``.
 
-The table below gives the result of the run on RTL 3eff2c6. The runs on RTL
-92edb31, 7a02ce7 and 1be8ff8 also passed, with 10,355 to 10,425 cycles and
-the same number of responses.
+The table below gives the result of the run on RTL 3c24c82. The runs on RTL
+92edb31, 7a02ce7, 1be8ff8 and 3eff2c6 also passed, with 10,355 to 10,425
+cycles and the same number of responses.
 
 =================================  ========================================
 Figure                             Result
 =================================  ========================================
 Exit status                        0, test passed
-Cycles                             10,371
+Cycles                             10,399
 Responses checked                  1,834
 Cycles with an unknown control     1 in reset, 0 after its release
-Wall time                          22 s (after synthesis)
+Wall time                          29 s (after synthesis)
 =================================  ========================================
 
 The netlist has no internal names of the RTL, so the testbench built with
