@@ -256,6 +256,11 @@ synth-layout:
 # UNIT=name runs one. A unit fails on its own routed reports (syn/report.py),
 # and its synthesis slack is only reported, because layout repairs it.
 PNR_UNITS   := dbl_ingress dbl_idx dbl_tag dbl_repl dbl_mshr dbl_data dbl_csr
+
+# Last commit that changed rtl/, marked -dirty with local changes
+RTL_COMMIT   = commit=$$(git log -1 --format=%h --abbrev=7 -- rtl) && \
+               if [ -n "$$(git status --porcelain -- rtl)" ]; then commit=$$commit-dirty; fi && \
+               echo $$commit
 UNIT        ?= $(PNR_UNITS)
 PNR_BUILD   := $(BUILD)/pnr
 PNR_THREADS ?= 4
@@ -278,9 +283,10 @@ pnr-%: FORCE
 	@test -n "$(filter $*,$(PNR_UNITS))" || { echo "pnr $*: FAIL, not a unit"; exit 1; }
 	@rm -rf $(addprefix $(PNR_BUILD)/$*/,$(FLOW_DIRS) flow.log rtl_commit)
 	@mkdir -p $(PNR_BUILD)/$*
-	@commit=$$(git log -1 --format=%h --abbrev=7 -- rtl) && \
-	  if [ -n "$$(git status --porcelain -- rtl)" ]; then commit=$$commit-dirty; fi && \
-	  echo $$commit > $(PNR_BUILD)/$*/rtl_commit
+	@$(RTL_COMMIT) > $(PNR_BUILD)/$*/rtl_commit
+	@budgets=$$(sed -n 's/^# RTL //p' syn/budgets/$*.sdc 2>/dev/null); \
+	  test "$$budgets" = "$$(cat $(PNR_BUILD)/$*/rtl_commit)" || \
+	  { echo "pnr $*: FAIL, port budgets of RTL '$$budgets', this RTL $$(cat $(PNR_BUILD)/$*/rtl_commit), run make budgets"; exit 1; }
 	$(call synthesize,$(LAYOUT_LIST),$(PNR_BUILD)/$*/syn,$*,,0)
 	@echo "pnr $*: layout, see $(PNR_BUILD)/$*/flow.log"
 	@$(PNR_CMD) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
@@ -303,6 +309,73 @@ cp $(PNR_BUILD)/$(1)/rtl_commit $$keep/ && \
 for kind in v def sdc spef; do cp $$results/6_final.$$kind $$keep/$(1).routed.$$kind || exit 1; done && \
 cp $(PNR_BUILD)/$(1)/reports/$(PLATFORM)/$(1)/base/6_signoff.rpt $$keep/
 endef
+
+# ------------------------------------------------------------------------------
+# Port budgets
+# ------------------------------------------------------------------------------
+
+# The ports between units are budgeted from a timing run of the seven units,
+# each synthesized alone without budgets, under a top that connects them as
+# the slice does. syn/port_budgets.tcl writes syn/budgets/NAME.sdc, which
+# dbl_top.sdc reads when NAME is the design.
+BUDGET_BUILD := $(BUILD)/budgets
+
+.PHONY: budgets
+
+budgets: $(addprefix budget-syn-,$(PNR_UNITS)) budget-syn-top
+	@echo "budgets: timing, see $(BUDGET_BUILD)/budgets.log"
+	@BUDGET_BUILD=$(BUDGET_BUILD) BUDGET_UNITS="$(PNR_UNITS)" BUDGET_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" \
+	  BUDGET_RTL=$$($(RTL_COMMIT)) \
+	  $(TIMING_CMD) syn/port_budgets.tcl > $(BUDGET_BUILD)/budgets.log 2>&1 || \
+	  { tail -20 $(BUDGET_BUILD)/budgets.log; echo "budgets: FAIL, see $(BUDGET_BUILD)/budgets.log"; exit 1; }
+	@grep '^budgets:' $(BUDGET_BUILD)/budgets.log
+
+budget-syn-%: export PORT_BUDGETS = 0
+budget-syn-%: FORCE
+	$(call synthesize,$(LAYOUT_LIST),$(BUDGET_BUILD)/$*,$*,,0)
+
+# The top alone, with every unit a black box
+budget-syn-top: export PORT_BUDGETS = 0
+budget-syn-top: export SYN_BLACKBOXES = $(PNR_UNITS)
+budget-syn-top: FORCE
+	@rm -rf $(BUDGET_BUILD)/$(TOP) && mkdir -p $(BUDGET_BUILD)/$(TOP)
+	@SYN_TOP=$(TOP) SYN_FLIST=$(LAYOUT_LIST) SYN_SDC=syn/dbl_top.sdc SYN_OUT=$(BUDGET_BUILD)/$(TOP) \
+	  SYN_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(SYNTH_DONT_USE)" \
+	  SYN_UNITS="" SYN_THREADS=$(THREADS) PRE_PLACEMENT=1 \
+	  $(SYNTH_CMD) > $(BUDGET_BUILD)/$(TOP)/synth.log 2>&1 || \
+	  { tail -20 $(BUDGET_BUILD)/$(TOP)/synth.log; echo "budgets: FAIL, top synthesis stopped"; exit 1; }
+	@test -s $(BUDGET_BUILD)/$(TOP)/$(TOP).v || { echo "budgets: FAIL, no top netlist"; exit 1; }
+
+# Timing of the routed units together at each corner, from the netlists and
+# extracted wires kept in build/pnr/NAME/signoff and the top of make budgets.
+# The top adds no wires, and its clock tree is taken to balance the unit
+# trees. The target fails on negative slack at the inputs that one unit takes
+# from another, and gives the worst slack of the whole slice as well. Outside
+# CI.
+ASSEMBLY    := $(BUILD)/assembly
+FAST_LIBS   := $(subst _SS_,_FF_,$(SLOW_LIBS))
+
+.PHONY: pnr-assembly
+
+pnr-assembly:
+	@mkdir -p $(ASSEMBLY)
+	@test -s $(BUDGET_BUILD)/$(TOP)/$(TOP).v || \
+	  { echo "pnr-assembly: FAIL, no top netlist in $(BUDGET_BUILD)/$(TOP), run make budgets"; exit 1; }
+	@status=0; \
+	for corner in WC BC; do \
+	  if [ $$corner = WC ]; then libs="$(SLOW_LIBS) $(MACRO_LIBS)"; else libs="$(FAST_LIBS) $(MACRO_LIBS)"; fi; \
+	  log=$(ASSEMBLY)/$$corner.log; start=$$(date +%s); \
+	  ASSEMBLY_CORNER=$$corner ASSEMBLY_UNITS="$(PNR_UNITS)" ASSEMBLY_LAYOUTS=$(PNR_BUILD) \
+	  ASSEMBLY_TOP=$(BUDGET_BUILD)/$(TOP)/$(TOP).v ASSEMBLY_LIBS="$$libs" \
+	    $(TIMING_CMD) syn/assembled_timing.tcl > $$log 2>&1 || \
+	    { tail -5 $$log; echo "pnr-assembly $$corner: FAIL, see $$log"; status=1; continue; }; \
+	  grep -E '^(setup|hold) worst|^crossing' $$log | sed "s/^/pnr-assembly $$corner: /"; \
+	  if grep -qE '^crossing .* worst [A-Z]+ -' $$log; then \
+	    echo "pnr-assembly $$corner: FAIL, negative slack between units, see $$log"; status=1; \
+	  elif [ $$(grep -cE '^(setup|hold) worst|^crossing' $$log) -ne 4 ]; then \
+	    echo "pnr-assembly $$corner: FAIL, figures missing in $$log"; status=1; \
+	  else echo "pnr-assembly $$corner: pass in $$(( $$(date +%s) - start )) s"; fi; \
+	done; exit $$status
 
 # ------------------------------------------------------------------------------
 # Equivalence and gate-level simulation
