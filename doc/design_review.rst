@@ -570,7 +570,9 @@ table below lists the findings.
        skew-1 mode at 8 usable ways less still.
      - medium
      - The start way of section 5.3 is built. The full-size stream meets the
-       port rate and the 128 KB stream does not, which is listed with its
-       cause. The skew-1 mode and 8 usable ways were not measured.
+       port rate. At 128 KB locked draws into a one-region partition lower
+       the rate, and section 10 gives that partition its own floor, which
+       the stream meets. The skew-1 mode and 8 usable ways were not
+       measured.
      - ``sparse_miss_stream``: 0.500 lines per cycle at full size, 0.476 at
-       128 KB (listed)
+       128 KB

@@ -917,7 +917,10 @@ slice accepts one request beat a cycle and decides one request a cycle.
 
 A stream of Read misses is carried at the rate of the response port, 0.5 lines
 per cycle, while memory returns the first R beat of each read 60 cycles
-(150 ns) after its AR handshake.
+(150 ns) after its AR handshake. At the 128 KB size the rate falls with the
+partition's size, to no less than 0.45 lines per cycle for a partition of one
+region (128 entries), because its miss entries hold up to a third of the
+region's entries and each locked draw is redrawn (section 5.4).
 
 The read round trip ``T_r`` is counted from the AR handshake to the handshake
 of the last R beat. It is 61 cycles when the first beat follows the AR

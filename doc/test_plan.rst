@@ -307,7 +307,8 @@ more beat. ``STATUS.WALK_BUSY`` must clear within 20,000 cycles, a limit of the
 test, because the specification bounds only the pause. ``sparse_miss_stream``
 fills one region with four Reads per entry before its stream and counts the
 rate as ``miss_stream`` does, with the first R beat 60 cycles after the AR
-handshake.
+handshake. At 128 KB it is held to the one-region rate of interface section
+10 instead of the port rate.
 
 ``t3_wbb_wait_bound`` runs with a write latency of 200 cycles. Each address
 carries one request at a time, so a request whose replay is granted has waited
