@@ -14,6 +14,13 @@ localparam int SPARSE_COUNT   = 1600;
 localparam int SPARSE_QUEUED  = 16;
 localparam int SPARSE_DOMAINS = 4;
 
+// One-region rate at 128 KB, interface section 10
+`ifdef DBL_CFG_LAYOUT
+localparam real SPARSE_RATE_MIN = 0.45;
+`else
+localparam real SPARSE_RATE_MIN = MISS_RATE_MIN;
+`endif
+
 // -----------------------------------------------------------------------------
 // Read misses with one region of clean lines
 // -----------------------------------------------------------------------------
@@ -56,7 +63,7 @@ task test_sparse_miss_stream();
   wait_idle(400000);
   tracker_report();
   rate = steady_rate(first, count);
-  figure("sparse_miss_rate", rate, MISS_RATE_MIN, rate >= MISS_RATE_MIN,
+  figure("sparse_miss_rate", rate, SPARSE_RATE_MIN, rate >= SPARSE_RATE_MIN,
          $sformatf({"lines per cycle of Read misses into one region of %0d entries holding ",
                     "clean lines (interface section 10)"}, ENTRIES / 16));
 endtask
