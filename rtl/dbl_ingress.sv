@@ -171,25 +171,26 @@ module dbl_ingress
   logic                            replay_empty;
 
   dbl_ingress_replay u_replay (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_replay_valid(i_replay_valid),
-      .o_replay_ready(o_replay_ready),
-      .i_replay_slot (i_replay_slot),
-      .i_replay_trk  (i_replay_trk),
-      .i_replay_gen  (i_replay_gen),
-      .i_replay_err  (i_replay_err),
-      .i_replay_wbb  (i_replay_wbb),
-      .i_replay_part (replay_part),
-      .o_ready_part  (replay_ready_part),
-      .o_slot        (replay_slot),
-      .o_trk         (replay_trk),
-      .o_gen         (replay_gen),
-      .o_err         (replay_err),
-      .o_wbb         (replay_wbb),
-      .i_take_valid  (grant_replay),
-      .i_take_onehot (grant_onehot),
-      .o_empty       (replay_empty)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_replay_valid (i_replay_valid),
+      .o_replay_ready (o_replay_ready),
+      .i_replay_slot  (i_replay_slot),
+      .i_replay_trk   (i_replay_trk),
+      .i_replay_gen   (i_replay_gen),
+      .i_replay_err   (i_replay_err),
+      .i_replay_wbb   (i_replay_wbb),
+      .i_replay_part  (replay_part),
+      .i_slot_internal(o_slot_internal),
+      .o_ready_part   (replay_ready_part),
+      .o_slot         (replay_slot),
+      .o_trk          (replay_trk),
+      .o_gen          (replay_gen),
+      .o_err          (replay_err),
+      .o_wbb          (replay_wbb),
+      .i_take_valid   (grant_replay),
+      .i_take_onehot  (grant_onehot),
+      .o_empty        (replay_empty)
   );
 
   // ---------------------------------------------------------------------------
@@ -380,6 +381,10 @@ module dbl_ingress
   a_int_charge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int_take |-> grant_valid && (grant_onehot == (part_vec_t'(1) << int_part)));
+
+  a_walker_replay_no_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adm_valid && o_adm_req.replay && o_slot_internal[o_adm_req.slot] |-> !o_adm_req.err);
 `endif
 
 endmodule

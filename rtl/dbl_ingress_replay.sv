@@ -19,6 +19,9 @@ module dbl_ingress_replay
     input  logic        i_replay_wbb,
     input  part_t       i_replay_part,
 
+    // Walker slots
+    input logic [POOL_SLOTS-1:0] i_slot_internal,
+
     // Replays that may be admitted, per partition
     output logic  [PARTITIONS-1:0]      o_ready_part,
     output slot_t [PARTITIONS-1:0]      o_slot,
@@ -132,7 +135,7 @@ module dbl_ingress_replay
         buf_slot_r[p] <= in_slot_r;
         buf_trk_r[p]  <= in_trk_r;
         buf_gen_r[p]  <= in_gen_r;
-        buf_err_r[p]  <= in_err_r;
+        buf_err_r[p]  <= in_err_r && !i_slot_internal[in_slot_r];
         buf_wbb_r[p]  <= in_wbb_r;
       end
     end
@@ -197,6 +200,18 @@ module dbl_ingress_replay
 
   a_dep_acyclic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dep_cycle_free);
+
+  logic walker_err_free;
+
+  always_comb begin
+    walker_err_free = 1'b1;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      if (buf_valid_r[p] && buf_err_r[p] && i_slot_internal[buf_slot_r[p]]) walker_err_free = 1'b0;
+    end
+  end
+
+  a_walker_no_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walker_err_free);
 
 `endif
 
