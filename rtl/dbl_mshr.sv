@@ -302,6 +302,7 @@ module dbl_mshr
       .o_alloc_ent      (o_alloc_ent),
       .i_dec_valid      (i_dec_valid),
       .i_dec            (i_dec),
+      .i_slot_internal  (i_slot_internal),
       .o_lock_valid     (o_lock_valid),
       .o_lock_fptr      (o_lock_fptr),
       .o_fill_valid     (o_fill_valid),

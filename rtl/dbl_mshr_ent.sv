@@ -24,6 +24,9 @@ module dbl_mshr_ent
   input  logic                             i_dec_valid,
   input  dec_t                             i_dec,
 
+  // Walker slots, read by the checks only
+  input  logic [POOL_SLOTS-1:0]            i_slot_internal,
+
   // Held entries, and those whose line is not yet in place
   output logic [MISS_ENTRIES-1:0]              o_lock_valid,
   output fptr_t [MISS_ENTRIES-1:0]             o_lock_fptr,
@@ -741,6 +744,14 @@ module dbl_mshr_ent
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (dec_primary != '0) |-> (dec_primary & ~replaying) == '0)
   else $error("dbl_mshr_ent: replay primary for an entry that does not replay");
+
+  // A request replaying with the chain's error is answered MEM_ERR, so only a
+  // walker operation becomes the primary of an entry whose flag is set
+  a_err_primary_walker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_valid && (i_dec.kind inside {DEC_REPLAY_PRIMARY, DEC_REPLAY_WBB_WAIT})
+    && replay_err_r[i_dec.ent] |-> i_slot_internal[i_dec.slot])
+  else $error("dbl_mshr_ent: request replay with the chain error made the primary");
 
   a_handoff_no_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_handoff_valid |-> !prepend_read)

@@ -243,7 +243,6 @@ module dbl_mshr_step
         fptr_nxt[t]        = i_dec.fptr;
         seq_nxt[t]         = i_dec.seq;
         hold_nxt[t]        = dec_hold;
-        replay_err_nxt[t]  = 1'b0;
         rsp_err_nxt[t]     = 1'b0;
         wait_err_nxt[t]    = 1'b0;
         own_busy_nxt[t]    = 1'b0;
@@ -263,9 +262,13 @@ module dbl_mshr_step
         victim_idx_nxt[t]  = i_wbb_new_idx;
       end
 
+      // Only a fresh allocation clears the chain's error. A replay primary keeps
+      // it for the waiters behind it, and while it is set only a walker's
+      // replay can become the primary.
       if (i_dec_alloc[t]) begin
-        part_nxt[t] = i_dec.part;
-        gen_nxt[t]  = '0;
+        part_nxt[t]       = i_dec.part;
+        gen_nxt[t]        = '0;
+        replay_err_nxt[t] = 1'b0;
       end
 
       if (i_dec_primary[t]) begin
@@ -376,7 +379,7 @@ module dbl_mshr_step
               replay_err_nxt[t] = 1'b1;
             end else begin
               replay_start[t]   = 1'b1;
-              replay_err_nxt[t] = rsp_err_r[t];
+              replay_err_nxt[t] = replay_err_r[t] || rsp_err_r[t];
             end
           end
         end
@@ -535,6 +538,25 @@ module dbl_mshr_step
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_dec_wait != '0) |-> (i_dec_wait & ~(i_dec_alloc | i_dec_primary)) == '0)
   else $error("dbl_mshr_step: wait decision without its miss entry");
+
+  a_alloc_err_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_dec_alloc & replay_err_nxt) == '0)
+  else $error("dbl_mshr_step: entry allocated with the chain error set");
+
+  // The waiters of a failed install replay only once its release is done, so
+  // a walker replay never looks up the released tag
+  logic [MISS_ENTRIES-1:0] early_replay;
+
+  always_comb begin
+    for (int t = 0; t < MISS_ENTRIES; t++) begin
+      early_replay[t] = replay_start[t] && hold_r[t] && (kind_r[t] != K_CI_HIT)
+                     && (rsp_err_r[t] || read_err_r[t]) && (phase_r[t] != P_RELWAIT);
+    end
+  end
+
+  a_release_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_replay == '0)
+  else $error("dbl_mshr_step: waiters of a failed install replay before its release");
 
   a_replay_start_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(push_front))
