@@ -245,6 +245,9 @@ module tb;
   int            int_admitted;
   int            int_done_seen;
   int            readback_id;
+  bit            int_hold;
+  addr_t         int_slot_addr   [EXP_SLOTS];
+  dom_t          int_slot_dom    [EXP_SLOTS];
 
   // Replays to offer, and replays taken by the port but not yet admitted
   typedef struct packed {
@@ -261,6 +264,9 @@ module tb;
   bit            replay_drop;
   int            new_at_replay;
   int            replay_order[$];
+  int            replays_internal;
+  int            internal_err_seen;
+  int            port_err_seen;
   bit            req_hold;
 
   // Beat driver state
@@ -322,7 +328,8 @@ module tb;
     end
 
     // Internal completions use cycles without a request completion
-    if (!rsp_done_valid && rsp_on && int_done_q.size() > 0 && int_done_q[0].due <= cycle) begin
+    if (!rsp_done_valid && rsp_on && !int_hold && int_done_q.size() > 0 &&
+        int_done_q[0].due <= cycle) begin
       rsp_done_valid = 1'b1;
       rsp_done.slot  = int_done_q[0].slot;
       rsp_done.beats = 2'd0;
@@ -463,15 +470,15 @@ module tb;
     int id;
     id = int'(adm_req.id);
     if (first_adm_cycle < 0) first_adm_cycle = cycle;
-    if (slot_internal[adm_req.slot]) begin
+    if (slot_internal[adm_req.slot] && !adm_req.replay) begin
       check(int_addr_q.size() > 0, "internal operation admitted after its handshake");
       if (int_addr_q.size() > 0) begin
         check(adm_req.op == OP_CLEAN_INV && adm_req.addr == int_addr_q[0] &&
                 adm_req.dom == int_dom_q[0] && adm_req.part == dom_part[int_dom_q[0]] &&
                 !adm_req.replay && !adm_req.malformed && !adm_req.full,
               "internal operation fields");
-        void'(int_addr_q.pop_front());
-        void'(int_dom_q.pop_front());
+        int_slot_addr[adm_req.slot] = int_addr_q.pop_front();
+        int_slot_dom[adm_req.slot]  = int_dom_q.pop_front();
       end
       check_shared(adm_req.part, 1);
       int_admitted++;
@@ -486,9 +493,11 @@ module tb;
       foreach (replay_pend[i]) if (at < 0 && replay_pend[i].slot == adm_req.slot) at = i;
       check(at >= 0, "replay admitted after its handshake");
       if (at < 0) return;
+      // A walker slot's replay is decided by lookup, so its error flag is dropped
       check(
           adm_req.ent == replay_pend[at].ent && adm_req.gen == replay_pend[at].gen &&
-            adm_req.err == replay_pend[at].err && adm_req.wbb_held == replay_pend[at].wbb,
+            adm_req.err == (replay_pend[at].err && !slot_internal[adm_req.slot]) &&
+            adm_req.wbb_held == replay_pend[at].wbb,
           "replay fields from the replay port");
       for (int i = 0; i < at; i++) begin
         check(replay_pend[i].ent != adm_req.ent, $sformatf(
@@ -496,10 +505,19 @@ module tb;
       end
       replay_order.push_back(int'(adm_req.slot));
       replay_pend.delete(at);
-      check(
-          id_of_slot[adm_req.slot] >= 0 && adm_req.id == id_t'(id_of_slot[adm_req.slot]) &&
-            adm_req.addr == by_id[id_of_slot[adm_req.slot]].stim.addr,
-          "replay record rebuilt from the slot");
+      if (slot_internal[adm_req.slot]) begin
+        check(adm_req.op == OP_CLEAN_INV && adm_req.addr == int_slot_addr[adm_req.slot] &&
+                adm_req.dom == int_slot_dom[adm_req.slot],
+              "walker replay record rebuilt from the slot");
+        replays_internal++;
+        if (adm_req.err) internal_err_seen++;
+      end else begin
+        check(
+            id_of_slot[adm_req.slot] >= 0 && adm_req.id == id_t'(id_of_slot[adm_req.slot]) &&
+              adm_req.addr == by_id[id_of_slot[adm_req.slot]].stim.addr,
+            "replay record rebuilt from the slot");
+        if (adm_req.err) port_err_seen++;
+      end
       admitted_replay++;
       new_at_replay = admitted_new;
       return;
@@ -616,6 +634,7 @@ module tb;
     int_addr_q.delete();
     int_dom_q.delete();
     int_done_q.delete();
+    int_hold        = 0;
     @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -1123,6 +1142,56 @@ module tb;
     default_config();
   endtask
 
+  // Replays of a walker slot reach the decision without the error flag,
+  // whatever the miss entry sent, while a request slot keeps it
+  task automatic test_internal_replay();
+    int       ids9[$];
+    done_t    kept[$];
+    slot_t    walk_slot;
+    replay_t  r;
+    int       base;
+    int       base_int;
+    int       base_err;
+    int       base_port_err;
+
+    default_config();
+    hold_slots(8'd9, 1, ids9, kept);
+    int_hold = 1;
+    walk_addr_q.push_back(unique_addr());
+    walk_dom_q.push_back(8'd9);
+    wait_cycles(30);
+    check(int_addr_q.size() == 0 && int_done_q.size() == 1, "walker operation admitted and held");
+    walk_slot = int_done_q[0].slot;
+    check(slot_internal[walk_slot], "held walker slot flagged internal");
+
+    base          = admitted_replay;
+    base_int      = replays_internal;
+    base_err      = internal_err_seen;
+    base_port_err = port_err_seen;
+    for (int i = 0; i < 6; i++) begin
+      r      = mk_replay(ids9[0], 4);
+      r.slot = walk_slot;
+      r.err  = i[0] || i[1];
+      replay_q.push_back(r);
+      r      = mk_replay(ids9[0], 5);
+      r.err  = 1'b1;
+      replay_q.push_back(r);
+    end
+    wait_cycles(80);
+    check(admitted_replay == base + 12 && replays_internal == base_int + 6, $sformatf(
+          "%0d of 12 replays admitted, %0d of 6 from the walker slot", admitted_replay - base,
+          replays_internal - base_int));
+    check(internal_err_seen == base_err, "no walker replay admitted with the error flag");
+    check(port_err_seen == base_port_err + 6, "request replays keep the error flag");
+
+    int_hold = 0;
+    wait_walk_ops();
+    foreach (kept[i]) done_q.push_back('{due: cycle + 1, slot: kept[i].slot, beats: kept[i].beats});
+    drain();
+    check(!slot_internal[walk_slot], "walker slot released");
+    default_config();
+  endtask
+
   task automatic test_hold();
     int base;
     int base_int;
@@ -1225,6 +1294,10 @@ module tb;
     int_handed      = 0;
     int_admitted    = 0;
     int_done_seen   = 0;
+    replays_internal  = 0;
+    internal_err_seen = 0;
+    port_err_seen     = 0;
+    int_hold        = 0;
     default_config();
     do_reset();
 
@@ -1240,6 +1313,7 @@ module tb;
     test_room();
     test_replay();
     test_internal();
+    test_internal_replay();
     test_hold();
     test_reset_in_traffic();
 
