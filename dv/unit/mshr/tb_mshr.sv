@@ -29,6 +29,7 @@ module tb_mshr;
     status_e exp_status;
     logic    check_data;
     line_t   exp_data;
+    logic    internal;
   } pool_t;
 
   typedef struct packed {
@@ -297,6 +298,8 @@ module tb_mshr;
   line_t       gold         [addr_t];
   logic        rd_err_addr  [addr_t];
   logic        wr_err_addr_set [addr_t];
+  int          rd_err_once  [addr_t];
+  int          wr_err_once  [addr_t];
   logic        unc_addr     [addr_t];
 
   // Cache model
@@ -479,6 +482,12 @@ module tb_mshr;
     issued_requests++;
   endtask
 
+  // A walker Clean-Invalidate, answered to the data store but not on the port
+  task automatic issue_walk(input addr_t addr, input dom_t dom, input status_e exp_status);
+    issue(OP_CLEAN_INV, addr, dom, 1'b0, exp_status, 1'b0);
+    new_q[$].internal = 1'b1;
+  endtask
+
   task automatic respond(input slot_t slot, input status_e status, input logic beat,
                          input beat_t data);
     int need;
@@ -516,6 +525,9 @@ module tb_mshr;
       end
       if (request.op == OP_READ && request.check_data && rsp_data[slot] != request.exp_data) begin
         fail($sformatf("slot %0d read of %0h returned wrong data", slot, request.addr));
+      end
+      if (request.internal) begin
+        slot_internal[slot] = 1'b0;
       end
       slot_busy[slot] = 1'b0;
       done_requests++;
@@ -776,7 +788,7 @@ module tb_mshr;
         look.slot   = replay_slot;
         look.ent    = replay_ent;
         look.gen    = replay_gen;
-        look.err    = replay_err;
+        look.err    = replay_err && !slot_internal[replay_slot];
         look.held   = replay_wbb;
       end else if (new_q.size() != 0 && !quiet_source && credits < int'(MISS_ENTRIES) && coin(70)) begin
         pick = -1;
@@ -791,6 +803,9 @@ module tb_mshr;
           pool[slot]      = request;
           slot_busy[slot] = 1'b1;
           rsp_beats[slot] = 0;
+          if (request.internal) begin
+            slot_internal[slot] = 1'b1;
+          end
           order_q[request.addr].push_back(slot);
           credits++;
           look_valid  = 1'b1;
@@ -1054,7 +1069,10 @@ module tb_mshr;
       rd.id    = trk_t'(arid);
       rd.addr  = addr;
       rd.ready = cycle + rd_latency / 2 + int'($urandom % (rd_latency + 1));
-      rd.err   = rd_err_addr.exists(addr);
+      rd.err   = rd_err_addr.exists(addr) || (rd_err_once.exists(addr) && rd_err_once[addr] > 0);
+      if (rd_err_once.exists(addr) && rd_err_once[addr] > 0) begin
+        rd_err_once[addr]--;
+      end
       rd.beat  = 1'b0;
       rd_q.push_back(rd);
     end
@@ -1125,7 +1143,11 @@ module tb_mshr;
         if (w_beat) begin
           aw     = aw_q.pop_front();
           b.id   = aw.id;
-          b.err  = wr_err_addr_set.exists(aw.addr);
+          b.err  = wr_err_addr_set.exists(aw.addr)
+                || (wr_err_once.exists(aw.addr) && wr_err_once[aw.addr] > 0);
+          if (wr_err_once.exists(aw.addr) && wr_err_once[aw.addr] > 0) begin
+            wr_err_once[aw.addr]--;
+          end
           b.ready = cycle + wr_latency / 2 + int'($urandom % (wr_latency + 1));
           if (!b.err) begin
             mem[aw.addr] = merge_line(mem_line(aw.addr), w_line, w_strb);
@@ -1198,6 +1220,8 @@ module tb_mshr;
     gold.delete();
     rd_err_addr.delete();
     wr_err_addr_set.delete();
+    rd_err_once.delete();
+    wr_err_once.delete();
     unc_addr.delete();
     wbb_queue.delete();
     for (int s = 0; s < POOL_SLOTS; s++) begin
@@ -1497,6 +1521,55 @@ module tb_mshr;
     end
   endtask
 
+  // A walker Clean-Invalidate waiting behind a failed write-back, a failed
+  // read and a failed uncached write is decided again and answered OKAY, and
+  // the request waiting behind it is still answered MEM_ERR
+  task automatic test_walker_errors();
+    int writes;
+    start_test(100, 2, 60, 120);
+
+    // Two dirty copies, the first write-back fails
+    issue(OP_WRITE, 42'hC00, 8'd1, 1'b1, RSP_OKAY, 1'b0);
+    issue(OP_WRITE, 42'hC00, 8'd2, 1'b1, RSP_OKAY, 1'b0);
+    drain("walker dirty copies");
+    wr_err_once[42'hC00] = 1;
+    writes = wr_err_count;
+    issue(OP_CLEAN_INV, 42'hC00, 8'd1, 1'b0, RSP_MEM_ERR, 1'b0);
+    issue_walk(42'hC00, 8'd2, RSP_OKAY);
+    issue(OP_READ, 42'hC00, 8'd3, 1'b0, RSP_MEM_ERR, 1'b0);
+    drain("walker behind a failed write-back");
+    if (wr_err_count != writes + 1) begin
+      fail($sformatf("walker behind a failed write-back: %0d write errors", wr_err_count - writes));
+    end
+    if (mem_line(42'hC00) != gold_line(42'hC00)) begin
+      fail("walker behind a failed write-back: its own copy not written back");
+    end
+
+    // Failed installing read, the walker's domain holds no copy
+    rd_err_once[42'hC10] = 1;
+    issue(OP_READ, 42'hC10, 8'd1, 1'b0, RSP_MEM_ERR, 1'b0);
+    issue_walk(42'hC10, 8'd2, RSP_OKAY);
+    issue(OP_READ, 42'hC10, 8'd3, 1'b0, RSP_MEM_ERR, 1'b0);
+    issue_walk(42'hC10, 8'd1, RSP_OKAY);
+    drain("walker behind a failed read");
+
+    // Failed uncached write
+    unc_addr[42'hC20] = 1'b1;
+    wr_err_once[42'hC20] = 1;
+    issue(OP_WRITE, 42'hC20, 8'd1, 1'b0, RSP_MEM_ERR, 1'b0);
+    issue_walk(42'hC20, 8'd2, RSP_OKAY);
+    issue(OP_READ, 42'hC20, 8'd1, 1'b0, RSP_MEM_ERR, 1'b0);
+    drain("walker behind a failed uncached write");
+
+    // Without an error the requests behind a walker are served as usual
+    issue(OP_WRITE, 42'hC30, 8'd1, 1'b1, RSP_OKAY, 1'b0);
+    drain("walker clean setup");
+    issue(OP_CLEAN_INV, 42'hC30, 8'd1, 1'b0, RSP_OKAY, 1'b0);
+    issue_walk(42'hC30, 8'd2, RSP_OKAY);
+    issue(OP_READ, 42'hC30, 8'd3, 1'b0, RSP_OKAY, 1'b1);
+    drain("walker without an error");
+  endtask
+
   // Dirty misses, Clean-Invalidate hits and uncached writes beside a full
   // write-back buffer, some of them in walker slots
   task automatic test_resv();
@@ -1590,6 +1663,7 @@ module tb_mshr;
     test_victim_data();
     test_uncached();
     test_errors();
+    test_walker_errors();
     test_resv();
     test_answer_order();
     test_random(600, 100);
