@@ -81,7 +81,12 @@ waits for a full buffer. A buffered replay waits for every older buffered
 replay with the same entry index, which keeps the replays of one miss entry in
 the order offered. A replay takes neither an entry nor room. Its record is
 rebuilt from the pool slot with ``replay``, ``trk``, ``gen`` and ``err`` set
-from the buffer.
+from the buffer. The buffer drops ``err`` of a walker slot when the replay
+moves into it from the register, using the pool's registered
+``o_slot_internal``, so a walker operation's replay is always decided by
+lookup. A slot stays flagged from its hand-over until its release, which
+follows its last decision, so the flag cannot change while the replay waits
+(``a_walker_no_err``, ``a_walker_replay_no_err``).
 
 Same-address order across partition queues uses one comparator per slot
 against the line address at acceptance: a new request is blocked behind the
@@ -358,7 +363,7 @@ result.
 Case                                               Outputs
 =================================================  ==================================================
 Replay with ``search.squash``                      ``DEC_REPLAY_SQUASH``
-Replay with ``err``                                ``DC_RESPOND`` MEM_ERR (REQ_ERR if malformed), ``DEC_REPLAY_DONE``
+Replay with ``err`` (never a walker slot)          ``DC_RESPOND`` MEM_ERR (REQ_ERR if malformed), ``DEC_REPLAY_DONE``
 Not a replay and ``search.match``                  ``DEC_MERGE`` into ``search.trk``, credit return
 Malformed                                          ``DC_RESPOND`` REQ_ERR, credit return
 Read hit                                           ``DC_READ``, credit or ``DEC_REPLAY_DONE``
@@ -369,8 +374,10 @@ Read, Write or Stash miss that installs            draw, ``RC_INSTALL``, ``DEC_A
 Read, Write or Stash miss served uncached          ``DEC_ALLOC`` or ``DEC_REPLAY_PRIMARY`` with uncached
 =================================================  ==================================================
 
-A decision that returns a credit for a new request reports ``DEC_REPLAY_DONE``
-instead when the request is a replay. A replay never merges, because
+A walker slot's replay is therefore decided by lookup (section 2) and ends
+as ``DEC_REPLAY_PRIMARY`` or ``DEC_REPLAY_WBB_WAIT`` of a Clean-Invalidate,
+or is squashed. A decision that returns a credit for a new request reports
+``DEC_REPLAY_DONE`` instead when the request is a replay. A replay never merges, because
 ``dbl_mshr`` excludes its own tracker from the search.
 ``DEC_ALLOC`` uses ``i_alloc_trk``. Admission credits guarantee
 ``i_alloc_ok`` whenever a non-replay request reaches the decision.
@@ -950,7 +957,22 @@ with ``err``. A partial-write primary replays its own slot first, with
 is answered with an error is failed the same way: it answers MEM_ERR, its tag
 and data entry are released before its waiters replay with ``err``, and an
 assertion (``a_err_released``) checks that no entry retires holding a failed
-install.
+install. The waiters of a failed install start to replay only with the
+release's ``i_rel_done`` (``a_release_first``), so a walker replay that looks
+the line up never meets the released tag.
+
+The error flag that the waiters replay with belongs to the entry. Only an
+allocation (``DEC_ALLOC`` or ``DEC_WBB_WAIT``) clears it
+(``a_alloc_err_clear``). A waiting request that replays with it is answered
+MEM_ERR as section 4.6 gives, including one that joined after the error
+arrived, while a walker operation replays without it and becomes the new
+primary. An entry that replays after an error is in ``P_REPLAY`` like any
+other, so it takes that ``DEC_REPLAY_PRIMARY`` or ``DEC_REPLAY_WBB_WAIT``
+(``a_primary_replaying``). The new primary keeps the flag, and once it is
+answered its waiters replay with the flag ORed with its own error, so the
+requests behind a walker operation are still answered MEM_ERR. Only a walker
+slot becomes the primary of an entry whose flag is set
+(``a_err_primary_walker``).
 
 7.5 Write-back reservations
 ---------------------------
@@ -1297,9 +1319,9 @@ read beats is presented, before the data store takes the beat, so the beat
 handshake does not reach the link array. A hand-off uses the same link write
 port, so it waits for a cycle without such a beat. The written slot and link
 are formed for the beat's entry and for the handed entry apart, and the kind
-of the beat selects between them (``a_handoff_no_beat``). Waiters replay with ``err`` whenever
-the primary was answered MEM_ERR, and an installed data entry is released
-before they replay. An uncached write takes a WBB entry only in a cycle
+of the beat selects between them (``a_handoff_no_beat``). Waiters replay with ``err``
+whenever the primary was answered MEM_ERR or the entry's flag is set (section
+7.4), and an installed data entry is released before they replay. An uncached write takes a WBB entry only in a cycle
 without an install-engine allocation. An entry counts only victim entries of
 its address as dependencies and compares them with the install engine's
 allocation address. An owned WBB entry always has its owner's address, no
@@ -1382,7 +1404,10 @@ already there, so a chain that keeps growing does not hold the walk.
 
 Lookups in flight and lines waiting for admission share four places, so a
 lookup answer always finds room and at most four lookups are outstanding.
-Operations are counted from their handshake to ``i_walk_op_done``.
+Operations are counted from their handshake to ``i_walk_op_done``. An
+operation that replays after a memory error of its line is decided by lookup
+and not answered MEM_ERR (section 7.4), so it is done only once its own copy
+is cleaned.
 ``o_walk_busy`` and ``STATUS.WALK_BUSY`` are high while a region waits or is
 walked. A ``PART_REGIONS`` write that adds a region in that set returns
 PSLVERR. A region removed again while it is walked is queued once more, and a

@@ -267,8 +267,9 @@ slice has already chosen but not yet queued. The response is OKAY unless a
 write of A that the request waited on returned an error, in which case it is
 MEM_ERR.
 
-After the response of a Clean-Invalidate, memory holds the last data that any
-request of domain D wrote to A before it, and a Read of A by D goes to memory.
+After an OKAY response of a Clean-Invalidate, memory holds the last data that
+any request of domain D wrote to A before it, and a Read of A by D goes to
+memory.
 
 3.6 Uncached service
 --------------------
@@ -833,6 +834,17 @@ region that a request hits before the walker reaches it hits normally. When
 the walk ends, no entry of the region is valid unless a request installed
 there after the region was given to another partition.
 
+A walker Clean-Invalidate waiting behind a request or walker operation whose
+memory read or write fails is not failed with it. When its turn comes it is
+decided like a new Clean-Invalidate of its line and domain, cleaning and
+invalidating that domain's copy. It is not counted again as a request, but a
+write-back it makes is counted in ``CNT_WRITEBACKS``. It keeps the miss entry
+it joined, which stays charged to that entry's partition, and takes no new
+one. The requests waiting behind it are still answered MEM_ERR as section 9
+gives. Such a Clean-Invalidate adds its own write-back, a wait for a
+write-back entry and one write round trip, to the wait of the requests behind
+it, and at most four of them (one at the formal size) wait on one address.
+
 Regions removed while a walk runs wait and are walked after it, in ascending
 region order. ``STATUS.WALK_BUSY`` is set while a region waits or is walked.
 A write that adds a region owned by another partition, or one waiting or being
@@ -892,21 +904,33 @@ The table below gives the outcome of each error.
      - Outcome
    * - Error response on a memory read
      - The line is not installed. The request and every request waiting
-       behind it on the address are answered MEM_ERR in order, except a
-       malformed request among them, which is answered REQ_ERR in its place.
-       MEM_READ_ERR is raised.
+       behind it on the address are answered MEM_ERR in order (a walker
+       Clean-Invalidate excepted, section 8.4), except a malformed request
+       among them, which is answered REQ_ERR in its place. MEM_READ_ERR is
+       raised.
    * - Error response on a write-back
      - Counted, MEM_WRITE_ERR raised and the address captured. Every request
-       waiting for that write is answered MEM_ERR. A miss that has installed
-       its line and waits for that write before it reads memory is failed as
-       on a read error: its line is not installed, its tag and data entry are
-       released, and it and its waiters are answered MEM_ERR.
+       waiting for that write is answered MEM_ERR (a walker Clean-Invalidate
+       excepted, section 8.4). A miss that has installed its line and waits
+       for that write before it reads memory is failed as on a read error:
+       its line is not installed, its tag and data entry are released, and it
+       and its waiters are answered MEM_ERR (a walker Clean-Invalidate
+       excepted, section 8.4).
    * - Error response on an uncached write
-     - The request is answered MEM_ERR. MEM_WRITE_ERR is raised.
+     - Counted, MEM_WRITE_ERR raised and the address captured. The request
+       and every request waiting behind it on the address are answered
+       MEM_ERR (a walker Clean-Invalidate excepted, section 8.4).
    * - Malformed request
      - Answered REQ_ERR, MALFORMED raised.
    * - Illegal APB access
      - PSLVERR, no state change.
+
+A request waits behind a failed memory access when it joins the address's
+miss entry (section 8.2) before that entry is given back, including after
+the error response has arrived. Every such request is answered as the table
+gives, a walker Clean-Invalidate excepted (section 8.4), and is not looked
+up, so it changes no cache state. A Write answered this way merges nothing,
+and a Clean-Invalidate answered MEM_ERR leaves its domain's copy as it was.
 
 10. Latency and Throughput
 ==========================
