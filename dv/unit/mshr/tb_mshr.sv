@@ -1574,6 +1574,16 @@ module tb_mshr;
   // write-back buffer, some of them in walker slots
   task automatic test_resv();
     start_test(90, 4, 20, 300);
+
+    // The entry of a failed write-back with a waiter is taken again below,
+    // also through a wait for a write-back entry, and carries no error
+    wr_err_once[42'hB90] = 1;
+    issue(OP_WRITE, 42'hB90, 8'd0, 1'b1, RSP_OKAY, 1'b0);
+    drain("reservation failed entry setup");
+    issue(OP_CLEAN_INV, 42'hB90, 8'd0, 1'b0, RSP_MEM_ERR, 1'b0);
+    issue(OP_READ, 42'hB90, 8'd0, 1'b0, RSP_MEM_ERR, 1'b0);
+    drain("reservation failed entry");
+
     for (int s = 3; s < POOL_SLOTS; s += 7) begin
       slot_internal[s] = 1'b1;
     end
