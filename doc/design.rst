@@ -374,13 +374,13 @@ Read, Write or Stash miss that installs            draw, ``RC_INSTALL``, ``DEC_A
 Read, Write or Stash miss served uncached          ``DEC_ALLOC`` or ``DEC_REPLAY_PRIMARY`` with uncached
 =================================================  ==================================================
 
-A walker slot's replay is therefore decided by lookup (section 2) and ends
-as ``DEC_REPLAY_PRIMARY`` or ``DEC_REPLAY_WBB_WAIT`` of a Clean-Invalidate,
-or is squashed. A decision that returns a credit for a new request reports
-``DEC_REPLAY_DONE`` instead when the request is a replay. A replay never merges, because
-``dbl_mshr`` excludes its own tracker from the search.
-``DEC_ALLOC`` uses ``i_alloc_trk``. Admission credits guarantee
-``i_alloc_ok`` whenever a non-replay request reaches the decision.
+A walker slot's replay is therefore decided by lookup (section 2) and ends as
+``DEC_REPLAY_PRIMARY`` or ``DEC_REPLAY_WBB_WAIT`` of a Clean-Invalidate, or is
+squashed. A decision that returns a credit for a new request reports
+``DEC_REPLAY_DONE`` instead when the request is a replay. A replay never
+merges, because ``dbl_mshr`` excludes its own tracker from the search.
+``DEC_ALLOC`` uses ``i_alloc_trk``. Admission credits guarantee ``i_alloc_ok``
+whenever a non-replay request reaches the decision.
 
 An install takes the registered candidate with ``o_draw_take`` in the
 decision cycle. A locked candidate is taken and redrawn, and after four locked
@@ -1319,14 +1319,14 @@ read beats is presented, before the data store takes the beat, so the beat
 handshake does not reach the link array. A hand-off uses the same link write
 port, so it waits for a cycle without such a beat. The written slot and link
 are formed for the beat's entry and for the handed entry apart, and the kind
-of the beat selects between them (``a_handoff_no_beat``). Waiters replay with ``err``
-whenever the primary was answered MEM_ERR or the entry's flag is set (section
-7.4), and an installed data entry is released before they replay. An uncached write takes a WBB entry only in a cycle
-without an install-engine allocation. An entry counts only victim entries of
-its address as dependencies and compares them with the install engine's
-allocation address. An owned WBB entry always has its owner's address, no
-other miss entry of that address is active while it is busy, and its owner
-waits for it through its own flag.
+of the beat selects between them (``a_handoff_no_beat``). Waiters replay with
+``err`` whenever the primary was answered MEM_ERR or the entry's flag is set
+(section 7.4), and an installed data entry is released before they replay. An
+uncached write takes a WBB entry only in a cycle without an install-engine
+allocation. An entry counts only victim entries of its address as dependencies
+and compares them with the install engine's allocation address. An owned WBB
+entry always has its owner's address, no other miss entry of that address is
+active while it is busy, and its owner waits for it through its own flag.
 
 The tracker quota counts bound trackers per partition in registers
 (``held_r``) beside a free count, and the registered quota test is computed
