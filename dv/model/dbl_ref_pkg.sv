@@ -867,9 +867,14 @@ package dbl_ref_pkg;
     line_t      data;
     line_be_t   strb;
     longint     due;
+    longint     hold;
     bit         err;
     int         beat;
   } burst_t;
+
+  // Hold a response until the testbench releases it
+  localparam longint HOLD_UNTIL_RELEASE = -1;
+  localparam longint HOLD_FOREVER_DUE   = 64'h7FFF_FFFF_FFFF_FFFF;
 
   class mem_state;
 
@@ -890,6 +895,12 @@ package dbl_ref_pkg;
     // Error injection by line address
     bit          rd_err[ref_addr_t];
     bit          wr_err[ref_addr_t];
+    int unsigned rd_fail_left[ref_addr_t];
+    int unsigned wr_fail_left[ref_addr_t];
+
+    // Extra response delay for the next access of a line address
+    longint      rd_hold[ref_addr_t];
+    longint      wr_hold[ref_addr_t];
 
     // Contents, committed versions and logs
     line_t       mem[ref_addr_t];
@@ -899,6 +910,8 @@ package dbl_ref_pkg;
     ref_addr_t   aw_log[$];
     line_t       aw_data_log[$];
     line_be_t    aw_strb_log[$];
+    bit          ar_err_log[$];
+    bit          aw_err_log[$];
 
     // Transfers in flight
     burst_t      reads[$];
@@ -973,6 +986,85 @@ package dbl_ref_pkg;
       aw_log.delete();
       aw_data_log.delete();
       aw_strb_log.delete();
+      ar_err_log.delete();
+      aw_err_log.delete();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Faults and held responses for single accesses
+    // -------------------------------------------------------------------------
+
+    // The next count reads or writes of the line are answered SLVERR. A failed
+    // write leaves memory unchanged.
+    function void fail_reads(ref_addr_t addr, int unsigned count = 1);
+      rd_fail_left[addr] = count;
+    endfunction
+
+    function void fail_writes(ref_addr_t addr, int unsigned count = 1);
+      wr_fail_left[addr] = count;
+    endfunction
+
+    // The R beats or the B of the next access of the line come the given
+    // number of cycles after they would, or at release_line() for HOLD_UNTIL_RELEASE.
+    // A held B keeps the write outstanding, so its line stays unchanged.
+    function void hold_read(ref_addr_t addr, longint cycles);
+      rd_hold[addr] = cycles;
+    endfunction
+
+    function void hold_write(ref_addr_t addr, longint cycles);
+      wr_hold[addr] = cycles;
+    endfunction
+
+    // Makes every held response of the line due now
+    function void release_line(ref_addr_t addr);
+      foreach (reads[i])
+        if (reads[i].addr == addr && reads[i].hold != 0) begin
+          reads[i].hold = 0;
+          reads[i].due = cycle;
+        end
+      foreach (aw_queue[i]) if (aw_queue[i].addr == addr) aw_queue[i].hold = 0;
+      foreach (writes[i])
+        if (writes[i].addr == addr && writes[i].hold != 0) begin
+          writes[i].hold = 0;
+          writes[i].due = cycle;
+        end
+    endfunction
+
+    // A response of the line is held now
+    function bit held(ref_addr_t addr);
+      foreach (reads[i]) if (reads[i].addr == addr && reads[i].hold != 0) return 1;
+      foreach (aw_queue[i]) if (aw_queue[i].addr == addr && aw_queue[i].hold != 0) return 1;
+      foreach (writes[i]) if (writes[i].addr == addr && writes[i].hold != 0) return 1;
+      return 0;
+    endfunction
+
+    // Fault and hold of one access, consumed as it is taken
+    function bit take_fault(ref bit sticky[ref_addr_t], ref int unsigned left[ref_addr_t],
+                            input ref_addr_t addr);
+      bit err;
+      err = sticky.exists(addr);
+      if (left.exists(addr)) begin
+        err = 1;
+        if (left[addr] <= 1) left.delete(addr);
+        else left[addr] = left[addr] - 1;
+      end
+      return err;
+    endfunction
+
+    function longint take_hold(ref longint pending[ref_addr_t], input ref_addr_t addr);
+      longint cycles;
+      cycles = 0;
+      if (pending.exists(addr)) begin
+        cycles = pending[addr];
+        pending.delete(addr);
+      end
+      return cycles;
+    endfunction
+
+    // Due cycle of a response with its hold applied
+    function longint due_after(longint normal, longint hold);
+      if (hold == HOLD_UNTIL_RELEASE) return HOLD_FOREVER_DUE;
+      return normal + hold;
     endfunction
 
     // Slave commits a write when it sends the write response

@@ -192,11 +192,14 @@ module dbl_axi_mem
         b.addr = a;
         b.data = st.read_line(a);
         b.strb = '1;
-        b.due = st.cycle + st.rd_latency + ((st.jitter > 0) ? $urandom_range(st.jitter) : 0);
-        b.err = st.rd_err.exists(a);
+        b.hold = st.take_hold(st.rd_hold, a);
+        b.due = st.due_after(st.cycle + st.rd_latency +
+                             ((st.jitter > 0) ? $urandom_range(st.jitter) : 0), b.hold);
+        b.err = st.take_fault(st.rd_err, st.rd_fail_left, a);
         b.beat = 0;
         st.reads.push_back(b);
         st.ar_log.push_back(a);
+        st.ar_err_log.push_back(b.err);
         st.ar_count++;
       end
 
@@ -217,7 +220,8 @@ module dbl_axi_mem
         b.data = '0;
         b.strb = '0;
         b.due = 0;
-        b.err = st.wr_err.exists(a);
+        b.hold = st.take_hold(st.wr_hold, a);
+        b.err = st.take_fault(st.wr_err, st.wr_fail_left, a);
         b.beat = 0;
         st.aw_queue.push_back(b);
         st.aw_count++;
@@ -248,9 +252,11 @@ module dbl_axi_mem
         b.data = st.w_queue[0].data;
         b.strb = st.w_queue[0].strb;
         void'(st.w_queue.pop_front());
-        b.due = st.cycle + st.wr_latency + ((st.jitter > 0) ? $urandom_range(st.jitter) : 0);
+        b.due = st.due_after(st.cycle + st.wr_latency +
+                             ((st.jitter > 0) ? $urandom_range(st.jitter) : 0), b.hold);
         st.writes.push_back(b);
         st.aw_log.push_back(b.addr);
+        st.aw_err_log.push_back(b.err);
         st.aw_data_log.push_back(b.data);
         st.aw_strb_log.push_back(b.strb);
       end
