@@ -300,6 +300,8 @@ package dbl_ref_pkg;
     line_t      mem[ref_addr_t];
     bit         rd_err[ref_addr_t];
     bit         wr_err[ref_addr_t];
+    int unsigned rd_fail_left[ref_addr_t];
+    int unsigned wr_fail_left[ref_addr_t];
 
     // Counters
     longint     cnt_hits;
@@ -520,12 +522,29 @@ package dbl_ref_pkg;
       return mem_init(addr, salt);
     endfunction
 
+    // Injected errors of the next access, consumed as memory answers it
+    function bit read_fails(ref_addr_t addr);
+      if (rd_err.exists(addr)) return 1;
+      if (!rd_fail_left.exists(addr)) return 0;
+      if (rd_fail_left[addr] <= 1) rd_fail_left.delete(addr);
+      else rd_fail_left[addr] = rd_fail_left[addr] - 1;
+      return 1;
+    endfunction
+
+    function bit write_fails(ref_addr_t addr);
+      if (wr_err.exists(addr)) return 1;
+      if (!wr_fail_left.exists(addr)) return 0;
+      if (wr_fail_left[addr] <= 1) wr_fail_left.delete(addr);
+      else wr_fail_left[addr] = wr_fail_left[addr] - 1;
+      return 1;
+    endfunction
+
     // Write to memory as the slave commits it
     function bit mem_write(ref_pred p, ref_addr_t addr, line_t data, line_be_t strb);
       p.writes.push_back(addr);
       p.write_data.push_back(data);
       p.write_strb.push_back(strb);
-      if (wr_err.exists(addr)) begin
+      if (write_fails(addr)) begin
         cnt_mem_errors++;
         return 0;
       end
@@ -779,7 +798,7 @@ package dbl_ref_pkg;
       line = '0;
       if (need_read) begin
         p.reads.push_back(r.addr);
-        if (rd_err.exists(r.addr)) begin
+        if (read_fails(r.addr)) begin
           cnt_mem_errors++;
           p.status = ST_MEM_ERR;
           return;
@@ -810,7 +829,7 @@ package dbl_ref_pkg;
       cnt_uncached++;
       if (r.op == REF_READ) begin
         p.reads.push_back(r.addr);
-        if (rd_err.exists(r.addr)) begin
+        if (read_fails(r.addr)) begin
           cnt_mem_errors++;
           p.status = ST_MEM_ERR;
           return;

@@ -902,6 +902,17 @@ package dbl_tb_pkg;
       model.wr_err[a] = 1;
     endfunction
 
+    // The next count reads or writes of the line fail, in memory and the model
+    function void fail_next_reads(ref_addr_t a, int unsigned count = 1);
+      mem.fail_reads(a, count);
+      model.rd_fail_left[a] = count;
+    endfunction
+
+    function void fail_next_writes(ref_addr_t a, int unsigned count = 1);
+      mem.fail_writes(a, count);
+      model.wr_fail_left[a] = count;
+    endfunction
+
     // -------------------------------------------------------------------------
     // Address helpers
     // -------------------------------------------------------------------------
