@@ -176,6 +176,11 @@ walker_hot_line            Region removed under a hot line whose read is      8.
                            walk ends while the line is still read, and the
                            line and the region's lines are read again from
                            memory (finding S5)
+walk_failed_writeback      Two dirty copies of a line in a walked region,     8.4, 9
+                           the first write-back failing with its B held
+                           until the walker has passed both: both copies
+                           written back, MEM_WRITE_ERR and ERR_ADDR, Reads
+                           of the line by both domains miss, counters
 region_reassign            Regions moved between two partitions under         8.4
                            random traffic, every install in a region its
                            partition owned, data and memory checked
@@ -212,6 +217,10 @@ refresh_traffic            Three refreshes under random traffic, requests     6.
 refresh_outstanding        Refresh with every tracker reading, merged         6.4, 9
                            requests and a read error, dirty data in memory,
                            no old line hits
+refresh_failed_writeback   Refresh over 43 dirty lines, two of them copies    6.4, 9
+                           of one line whose first write-back fails with
+                           its B held: every dirty copy written back once,
+                           every line read by its domain misses
 reset_mid_refresh          Reset in the walk and the drain of a refresh and   6.1
                            in a region walk, access in the first cycle
 reg_reset_values           Reset value of every register and field, twice     7
