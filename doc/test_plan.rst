@@ -181,6 +181,18 @@ walk_failed_writeback      Two dirty copies of a line in a walked region,     8.
                            until the walker has passed both: both copies
                            written back, MEM_WRITE_ERR and ERR_ADDR, Reads
                            of the line by both domains miss, counters
+walk_err_waiters           The walk_failed_writeback case with Reads of the   8.4, 9
+                           line by a third domain before and after the
+                           second walker operation and one cycle after the
+                           failed B: all answered MEM_ERR in order after
+                           the second write-back, no memory read of the line
+walk_err_wbb_wait          The same with the write-back buffer full of held   8.4, 8.5, 9
+                           write-backs when the second walker operation
+                           replays: it writes its copy back once an entry
+                           is freed, the Read behind it answered MEM_ERR
+walk_err_squash            Three copies of a line walked, the first           8.4, 9
+                           write-back failing: three writes of the line in
+                           entry order, every copy's Read misses
 region_reassign            Regions moved between two partitions under         8.4
                            random traffic, every install in a region its
                            partition owned, data and memory checked
