@@ -184,9 +184,9 @@ walk_failed_writeback      Two dirty copies of a line in a walked region,     8.
 walk_err_waiters           The walk_failed_writeback case with Reads of the   8.4, 9
                            line by a third domain before and after the
                            second walker operation and one cycle after the
-                           failed B: all answered MEM_ERR in order after
-                           the second write-back, no memory read of the line
-walk_err_wbb_wait          The same with the write-back buffer full of held   8.4, 8.5, 9
+                           failed B: all answered MEM_ERR in order, those
+                           behind it after its write-back, no memory read
+walk_err_wbb_wait          The same with the write-back buffer full of held   8.4, 8.5
                            write-backs when the second walker operation
                            replays: it writes its copy back once an entry
                            is freed, the Read behind it answered MEM_ERR
