@@ -74,7 +74,8 @@ task we_drop_line();
 endtask
 
 // The domains write line X in full in turn. Every copy must stay in region 0,
-// in the order of the domains, with room above the last for a later line.
+// in the order of the domains unless any order is allowed, with room above
+// the last for a later line.
 function bit we_copies_placed();
   int limit;
   limit = (1 << REF_OFFSET_W) * (100 - WE_ROOM_PCT) / 100;
@@ -85,9 +86,29 @@ function bit we_copies_placed();
   return we_entries[we_entries.size()-1] < limit;
 endfunction
 
+// Copies in entry order, the order the walker reaches them
+function void we_sort_copies();
+  for (int i = 1; i < we_entries.size(); i++)
+    for (int j = i; j > 0 && we_entries[j] < we_entries[j-1]; j--) begin
+      int entry;
+      ref_dom_t dom;
+      line_t data;
+      entry = we_entries[j];
+      dom = we_doms[j];
+      data = we_data[j];
+      we_entries[j] = we_entries[j-1];
+      we_doms[j] = we_doms[j-1];
+      we_data[j] = we_data[j-1];
+      we_entries[j-1] = entry;
+      we_doms[j-1] = dom;
+      we_data[j-1] = data;
+    end
+endfunction
+
 // Then dirty lines of another domain until one lies above the last copy and
 // the slice holds the wanted number of dirty lines
-task we_place_copies(ref_dom_t doms[$], ref_dom_t later_dom, int wanted, int min_gap = 1);
+task we_place_copies(ref_dom_t doms[$], ref_dom_t later_dom, int wanted, int min_gap = 1,
+                     bit any_order = 0);
   bit placed;
   string where;
   we_doms = doms;
@@ -103,11 +124,13 @@ task we_place_copies(ref_dom_t doms[$], ref_dom_t later_dom, int wanted, int min
     end while (!fresh);
     we_data.delete();
     we_entries.delete();
+    we_doms = doms;
     foreach (we_doms[k]) begin
       we_data.push_back(rand_line());
       serial_entry(mk(REF_WRITE, we_line, we_doms[k], we_data[k]));
       we_entries.push_back(we_entry_of(we_doms[k], we_line));
     end
+    if (any_order) we_sort_copies();
     we_collect_after();
     for (int m = 0; m < 40 * WE_ATTEMPTS && we_copies_placed() &&
          (we_after.size() == 0 || model.dirty_entries() < wanted); m++) begin
@@ -466,7 +489,7 @@ task test_walk_err_squash();
   ref_req marker;
   int lines;
   we_setup();
-  we_place_copies('{8'd1, 8'd2, 8'd4}, 8'd3, 0);
+  we_place_copies('{8'd1, 8'd2, 8'd4}, 8'd3, 0, 1, 1);
   check_counters();
   we_arm();
   we_start_walk(marker, lines);
