@@ -176,6 +176,23 @@ walker_hot_line            Region removed under a hot line whose read is      8.
                            walk ends while the line is still read, and the
                            line and the region's lines are read again from
                            memory (finding S5)
+walk_failed_writeback      Two dirty copies of a line in a walked region,     8.4, 9
+                           the first write-back failing with its B held
+                           until the walker has passed both: both copies
+                           written back, MEM_WRITE_ERR and ERR_ADDR, Reads
+                           of the line by both domains miss, counters
+walk_err_waiters           The walk_failed_writeback case with Reads of the   8.4, 9
+                           line by a third domain before and after the
+                           second walker operation and one cycle after the
+                           failed B: all answered MEM_ERR in order, those
+                           behind it after its write-back, no memory read
+walk_err_wbb_wait          The same with the write-back buffer full of held   8.4, 8.5
+                           write-backs when the second walker operation
+                           replays: it writes its copy back once an entry
+                           is freed, the Read behind it answered MEM_ERR
+walk_err_squash            Three copies of a line walked, the first           8.4, 9
+                           write-back failing: three writes of the line in
+                           entry order, every copy's Read misses
 region_reassign            Regions moved between two partitions under         8.4
                            random traffic, every install in a region its
                            partition owned, data and memory checked
@@ -212,6 +229,10 @@ refresh_traffic            Three refreshes under random traffic, requests     6.
 refresh_outstanding        Refresh with every tracker reading, merged         6.4, 9
                            requests and a read error, dirty data in memory,
                            no old line hits
+refresh_failed_writeback   Refresh over 43 dirty lines, two of them copies    6.4, 9
+                           of one line whose first write-back fails with
+                           its B held: every dirty copy written back once,
+                           every line read by its domain misses
 reset_mid_refresh          Reset in the walk and the drain of a refresh and   6.1
                            in a region walk, access in the first cycle
 reg_reset_values           Reset value of every register and field, twice     7

@@ -902,6 +902,17 @@ package dbl_tb_pkg;
       model.wr_err[a] = 1;
     endfunction
 
+    // The next count reads or writes of the line fail, in memory and the model
+    function void fail_next_reads(ref_addr_t a, int unsigned count = 1);
+      mem.fail_reads(a, count);
+      model.rd_fail_left[a] = count;
+    endfunction
+
+    function void fail_next_writes(ref_addr_t a, int unsigned count = 1);
+      mem.fail_writes(a, count);
+      model.wr_fail_left[a] = count;
+    endfunction
+
     // -------------------------------------------------------------------------
     // Address helpers
     // -------------------------------------------------------------------------
@@ -937,6 +948,7 @@ package dbl_tb_pkg;
     `include "dbl_tests_order.svh"
     `include "dbl_tests_drain.svh"
     `include "dbl_tests_stream.svh"
+    `include "dbl_tests_walk_err.svh"
 
     task run_test(string name);
       case (name)
@@ -978,6 +990,7 @@ package dbl_tb_pkg;
           if (!found) run_order_test(name, found);
           if (!found) run_drain_test(name, found);
           if (!found) run_stream_test(name, found);
+          if (!found) run_walk_err_test(name, found);
           if (!found) begin
             fail($sformatf("unknown test %s", name));
             finish_test();
