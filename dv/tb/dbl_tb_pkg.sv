@@ -937,6 +937,7 @@ package dbl_tb_pkg;
     `include "dbl_tests_order.svh"
     `include "dbl_tests_drain.svh"
     `include "dbl_tests_stream.svh"
+    `include "dbl_tests_walk_fail.svh"
 
     task run_test(string name);
       case (name)
@@ -978,6 +979,7 @@ package dbl_tb_pkg;
           if (!found) run_order_test(name, found);
           if (!found) run_drain_test(name, found);
           if (!found) run_stream_test(name, found);
+          if (!found) run_walk_fail_test(name, found);
           if (!found) begin
             fail($sformatf("unknown test %s", name));
             finish_test();
