@@ -40,6 +40,7 @@ bit        wf_rlast_err[ref_addr_t];
 longint    wf_aw_at    [ref_addr_t][$];
 longint    wf_b_at     [ref_addr_t][$];
 bit        wf_watch_on;
+bit        wf_fast;
 
 // -----------------------------------------------------------------------------
 // Memory port events by line
@@ -119,12 +120,15 @@ endtask
 // Stimulus
 // -----------------------------------------------------------------------------
 
-task wf_setup();
+// A fast run answers every access at the memory model's minimum latency and
+// releases the held one as soon as the walker's operation is counted
+task wf_setup(bit fast = 0);
   bring_up();
   dbl_stats_pkg::clear_logs();
   dbl_stats_pkg::logging = 1;
-  set_memory(2);
-  mem.jitter = 4;
+  wf_fast = fast;
+  set_memory(fast ? 0 : 2);
+  mem.jitter = fast ? 0 : 4;
   if (!wf_watch_on) begin
     wf_watch_on = 1;
     fork
@@ -308,12 +312,14 @@ task wf_case(int kind, bit dirty, ref_dom_t failer, int region, logic [15:0] nex
   walk.pred = p;
   review_batch.push_back(walk);
   wf_wait_decided(base + ports + lines, WF_SCAN_LIMIT, "walker Clean-Invalidates of the region");
-  wf_waiter(x, WF_NEIGHBOUR);
-  ports++;
-  wf_wait_decided(base + ports + lines, WF_DECIDE_LIMIT, "Read behind the walker's operation");
+  if (!wf_fast) begin
+    wf_waiter(x, WF_NEIGHBOUR);
+    ports++;
+    wf_wait_decided(base + ports + lines, WF_DECIDE_LIMIT, "Read behind the walker's operation");
+    repeat (WF_MARGIN) @(posedge vif.clk);
+  end
 
-  // Still waiting after the margin
-  repeat (WF_MARGIN) @(posedge vif.clk);
+  // Still waiting
   walk_busy(busy);
   if (!busy)
     fail($sformatf("STATUS.WALK_BUSY clear while the walker's operation on %011h waits behind the held access",
@@ -363,11 +369,183 @@ task test_walk_failed_uncached_write();
   check_counters();
 endtask
 
+task test_walk_failed_read_fast();
+  wf_setup(1);
+  wf_case(WF_READ, 1, WF_INSTALLER, 0, 16'h0004);
+  wf_case(WF_READ, 1, WF_UNCACHED, 2, 16'h0008);
+  compare_memory();
+  check_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Port Clean-Invalidate behind a failed write-back
+// -----------------------------------------------------------------------------
+
+task test_port_ci_err_chain();
+  ref_req first;
+  ref_req second;
+  ref_req again;
+  ref_addr_t x;
+  line_t owner_data;
+  longint base;
+  wf_setup();
+
+  // Dirty copies of the neighbour and the owner
+  do x = fresh_addr(WF_OWNER);
+  while (sets_full(model, WF_NEIGHBOUR, x));
+  serial_entry(mk(REF_WRITE, x, WF_NEIGHBOUR, rand_line()));
+  serial_entry(mk(REF_WRITE, x, WF_OWNER, rand_line()));
+  owner_data = model.ent_data[entry_of(WF_OWNER, x)];
+  wf_decided(base);
+
+  // Neighbour's write-back fails, the owner's Clean-Invalidate waits behind it
+  start_batch();
+  mem.fail_writes(x, 1);
+  mem.hold_write(x, HOLD_UNTIL_RELEASE);
+  model.wr_err[x] = 1;
+  first = mk(REF_CLEAN_INV, x, WF_NEIGHBOUR);
+  issue(first);
+  model.wr_err.delete(x);
+  if (first.exp_status != ST_MEM_ERR || first.pred.writes.size() != 1)
+    fail($sformatf("stimulus: model does not fail the write-back: %s", first.show()));
+  wf_wait_held(x, "write-back");
+  second = mk(REF_CLEAN_INV, x, WF_OWNER);
+  second.exp_status = ST_MEM_ERR;
+  second.exp_check = CHECK_NONE;
+  issue_expected(second);
+  wf_wait_decided(base + 2, WF_DECIDE_LIMIT, "Clean-Invalidates of the line");
+  repeat (WF_MARGIN) @(posedge vif.clk);
+  if (first.done || second.done)
+    fail("Clean-Invalidate answered while the write-back it waits for is held");
+
+  // Owner's copy unchanged by its failed Clean-Invalidate
+  mem.release_line(x);
+  finish_batch();
+  again = mk(REF_READ, x, WF_OWNER);
+  serial_entry(again);
+  if (!again.pred.hit) fail($sformatf("model lost domain %0d's copy of %011h", WF_OWNER, x));
+  if (again.pred.data !== owner_data) fail("model holds other data for the owner's copy");
+  if (count_reads(x) != 0)
+    fail($sformatf({"Read of %011h by domain %0d went to memory after its Clean-Invalidate was ",
+                    "answered MEM_ERR"}, x, WF_OWNER));
+  compare_memory();
+  check_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Walker Clean-Invalidate behind an install failed by its victim's write-back
+// -----------------------------------------------------------------------------
+
+localparam ref_dom_t WF_VICTIM = 8'd5;
+localparam ref_dom_t WF_FILLER = 8'd6;
+
+task test_walk_err_victim_wb();
+  ref_pred p;
+  ref_req rd;
+  ref_req walk;
+  ref_addr_t x;
+  ref_addr_t addrs[$];
+  ref_dom_t doms[$];
+  line_t owner_data;
+  longint base;
+  int target;
+  int lines;
+  int dirty_lines;
+  int steps;
+  int aw_before;
+  bit busy;
+  wf_setup();
+  set_domain_part(WF_VICTIM, 1);
+  set_regions(3, 16'h0008);
+  set_domain_part(WF_FILLER, 3);
+
+  // Victim (X, domain 5) in region 1, owner's copy in region 0
+  do x = fresh_addr(WF_OWNER);
+  while (sets_full(model, WF_VICTIM, x) || sets_full(model, WF_INSTALLER, x));
+  serial_entry(mk(REF_WRITE, x, WF_VICTIM, rand_line()));
+  serial_entry(mk(REF_WRITE, x, WF_OWNER, rand_line()));
+  owner_data = model.ent_data[entry_of(WF_OWNER, x)];
+  target = entry_of(WF_VICTIM, x);
+
+  // Generator stepped by installs of partition 3 until the installer draws X
+  steps = 0;
+  while (next_draw_entry(WF_INSTALLER) != target && steps < 40 * (ENTRIES / 16)) begin
+    serial_entry(mk(REF_READ, fresh_addr(WF_FILLER), WF_FILLER));
+    steps++;
+  end
+  if (next_draw_entry(WF_INSTALLER) != target || sets_full(model, WF_INSTALLER, x)) begin
+    fail($sformatf("stimulus: the installer's draw never reached entry %0d", target));
+    finish_test();
+  end
+  region_lines(0, addrs, doms, dirty_lines);
+  lines = addrs.size();
+  wf_decided(base);
+
+  // Install of (X, domain 3) evicts (X, domain 5), whose write-back fails
+  start_batch();
+  aw_before = wf_aw_count(x);
+  mem.fail_writes(x, 1);
+  mem.hold_write(x, HOLD_UNTIL_RELEASE);
+  model.wr_err[x] = 1;
+  rd = mk(REF_READ, x, WF_INSTALLER);
+  issue(rd);
+  model.wr_err.delete(x);
+  if (!rd.pred.install || !rd.pred.evicted || rd.pred.victim_addr != x ||
+      rd.pred.victim_dom != WF_VICTIM)
+    fail($sformatf("stimulus: model does not evict (%011h, domain %0d): %s", x, WF_VICTIM,
+                   rd.show()));
+
+  // Failed as on a read error: no read, line not installed
+  rd.exp_status = ST_MEM_ERR;
+  rd.exp_check = CHECK_NONE;
+  rd.pred.reads.delete();
+  model.remove_entry(rd.pred.entry);
+  wf_wait_held(x, "victim write-back");
+  wf_wait_decided(base + 1, WF_DECIDE_LIMIT, "Read of the line");
+
+  // Walk of region 0 while the write-back is held
+  p = new();
+  wf_move_region(0, 16'h0004, p);
+  walk = mk(REF_CLEAN_INV, x, WF_OWNER);
+  walk.pred = p;
+  review_batch.push_back(walk);
+  wf_wait_decided(base + 1 + lines, WF_SCAN_LIMIT, "walker Clean-Invalidates of the region");
+  repeat (WF_MARGIN) @(posedge vif.clk);
+  walk_busy(busy);
+  if (!busy)
+    fail($sformatf("STATUS.WALK_BUSY clear while the walker's operation on %011h waits behind the held write-back",
+                   x));
+  if (!mem.held(x)) fail($sformatf("stimulus: the write-back of %011h is no longer held", x));
+  if (rd.done) fail($sformatf("Read answered before the write-back it waits for: %s", rd.show()));
+
+  // Released, walk ends
+  mem.release_line(x);
+  wait_walk_done(WF_SCAN_LIMIT);
+  wait_idle(40000);
+  if (count_reads(x) != 0)
+    fail($sformatf("%0d memory reads of %011h by the install its victim's failed write-back fails",
+                   count_reads(x), x));
+  if (wf_aw_count(x) - aw_before != 2)
+    fail($sformatf({"walker Clean-Invalidate of %011h domain %0d behind the failed victim ",
+                    "write-back: %0d AXI writes of the line, expected 2"}, x, WF_OWNER,
+                   wf_aw_count(x) - aw_before));
+  else if (mem.aw_data_log[mem.aw_log.size() - 1] !== owner_data &&
+           mem.aw_log[mem.aw_log.size() - 1] == x)
+    fail($sformatf("walker write-back of %011h does not carry domain %0d's data", x, WF_OWNER));
+  finish_batch();
+  wf_check_reread(x);
+  apb_expect(REG_CNT_WRITEBACKS, 32'(model.cnt_writebacks));
+  apb_expect(REG_CNT_MEM_ERRORS, 32'(model.cnt_mem_errors));
+endtask
+
 task automatic run_walk_fail_test(string name, output bit found);
   found = 1;
   case (name)
     "walk_failed_read":           test_walk_failed_read();
     "walk_failed_uncached_write": test_walk_failed_uncached_write();
+    "walk_failed_read_fast":      test_walk_failed_read_fast();
+    "port_ci_err_chain":          test_port_ci_err_chain();
+    "walk_err_victim_wb":         test_walk_err_victim_wb();
     default:                      found = 0;
   endcase
 endtask
