@@ -538,6 +538,87 @@ task test_walk_err_victim_wb();
   apb_expect(REG_CNT_MEM_ERRORS, 32'(model.cnt_mem_errors));
 endtask
 
+// -----------------------------------------------------------------------------
+// Miss entries of a failed chain used again
+// -----------------------------------------------------------------------------
+
+// Every miss entry is taken again after the failed chain, first by uncached
+// Writes that wait for write-back entries, then by uncached Reads
+task test_err_flag_reuse();
+  ref_req first;
+  ref_req waiter;
+  ref_req r;
+  ref_req late[$];
+  ref_addr_t x;
+  ref_addr_t held[$];
+  longint base;
+  int free_entries;
+  bring_up();
+  dbl_stats_pkg::clear_logs();
+  dbl_stats_pkg::logging = 1;
+  set_memory(2);
+  mem.jitter = 4;
+  set_domain_part(WF_UNCACHED, 2);
+
+  // Failed write-back with a waiter
+  x = fresh_addr(WF_NEIGHBOUR);
+  serial_entry(mk(REF_WRITE, x, WF_NEIGHBOUR, rand_line()));
+  wf_decided(base);
+  start_batch();
+  mem.fail_writes(x, 1);
+  mem.hold_write(x, HOLD_UNTIL_RELEASE);
+  model.wr_err[x] = 1;
+  first = mk(REF_CLEAN_INV, x, WF_NEIGHBOUR);
+  issue(first);
+  model.wr_err.delete(x);
+  if (first.exp_status != ST_MEM_ERR)
+    fail($sformatf("stimulus: model does not fail the write-back: %s", first.show()));
+  wf_wait_held(x, "write-back");
+  waiter = mk(REF_READ, x, WF_OWNER);
+  waiter.exp_status = ST_MEM_ERR;
+  waiter.exp_check = CHECK_NONE;
+  issue_expected(waiter);
+  wf_wait_decided(base + 2, WF_DECIDE_LIMIT, "requests of the failed line");
+  mem.release_line(x);
+  finish_batch();
+
+  // Write-back buffer held full by Clean-Invalidates of dirty lines
+  for (int i = 0; i < WBB_ENTRIES; i++) begin
+    held.push_back(fresh_addr(WF_NEIGHBOUR));
+    serial_entry(mk(REF_WRITE, held[i], WF_NEIGHBOUR, rand_line()));
+  end
+  start_batch();
+  foreach (held[i]) begin
+    mem.hold_write(held[i], HOLD_UNTIL_RELEASE);
+    issue(mk(REF_CLEAN_INV, held[i], WF_NEIGHBOUR));
+  end
+  foreach (held[i]) wf_wait_held(held[i], "write-back");
+
+  // Every other miss entry waits for a write-back entry
+  free_entries = MISS_ENTRIES - WBB_ENTRIES;
+  for (int i = 0; i < free_entries; i++) begin
+    r = mk(REF_WRITE, fresh_addr(WF_UNCACHED), WF_UNCACHED, rand_line(),
+           (i % 2) ? '1 : rand_partial_be());
+    issue(r);
+    if (!r.pred.uncached) fail($sformatf("stimulus: model installs the Write: %s", r.show()));
+    late.push_back(r);
+  end
+  repeat (WF_MARGIN) @(posedge vif.clk);
+  foreach (late[i])
+    if (late[i].done)
+      fail($sformatf("uncached Write answered while every write-back entry is held: %s",
+                     late[i].show()));
+  foreach (held[i]) mem.release_line(held[i]);
+  finish_batch();
+
+  // Every miss entry allocated at once by uncached Reads
+  start_batch();
+  for (int i = 0; i < MISS_ENTRIES; i++) issue(mk(REF_READ, fresh_addr(WF_UNCACHED), WF_UNCACHED));
+  finish_batch();
+  compare_memory();
+  check_counters();
+endtask
+
 task automatic run_walk_fail_test(string name, output bit found);
   found = 1;
   case (name)
@@ -546,6 +627,7 @@ task automatic run_walk_fail_test(string name, output bit found);
     "walk_failed_read_fast":      test_walk_failed_read_fast();
     "port_ci_err_chain":          test_port_ci_err_chain();
     "walk_err_victim_wb":         test_walk_err_victim_wb();
+    "err_flag_reuse":             test_err_flag_reuse();
     default:                      found = 0;
   endcase
 endtask
