@@ -439,6 +439,54 @@ skew, more than those sets hold, so conflicts and relocations occur there
 too. At the formal size only ``WAYS`` is a legal usable count, so the mode
 writes change only the relocation attempts and the tie-break.
 
+The table below lists the tests of walker Clean-Invalidates and port requests
+that wait behind a failed memory access of their line.
+
+==========================  ================================================  ==========
+Test                        Checks                                            Spec
+==========================  ================================================  ==========
+walk_failed_read            Region walked while another partition's Read of   8.4, 9
+                            a line fails (an installing Read behind a dirty
+                            copy, an uncached Read behind a clean one): the
+                            Read and the port Reads before and after the
+                            walker's operation answered MEM_ERR, the
+                            walker's operation cleans the copy, a later
+                            Read of the owner misses and reads memory
+walk_failed_uncached_write  The same behind a failed uncached Write of a      8.4, 9
+                            partition without regions, partial strobes
+                            with a dirty copy and full-line with a clean one
+walk_failed_read_fast       ``walk_failed_read`` with every access answered   8.4, 9
+                            at the memory model's minimum latency and the
+                            read error returned as soon as the walker's
+                            operation is counted
+port_ci_err_chain           Port Clean-Invalidate of one domain behind        3.5, 9
+                            another domain's failed write-back of the line
+                            answered MEM_ERR, a later Read of the domain
+                            hits with its own data
+walk_err_victim_wb          Walker operation behind a Read whose install      8.4, 9
+                            evicts another domain's dirty copy of the line
+                            and whose write-back fails: no read of the line,
+                            the Read answered MEM_ERR, then the walker's
+                            write-back of its own copy
+err_flag_reuse              Every miss entry taken again after a failed       9, 8.5
+                            chain, first by uncached Writes that wait for
+                            write-back entries and then by uncached Reads,
+                            every response OKAY
+==========================  ================================================  ==========
+
+In these tests the memory model fails one access of the line and holds its
+response until the test releases it. The walked region is removed only after
+the failing access is held, and the response is released only after
+``CNT_HITS`` plus ``CNT_MISSES`` has counted every walker operation of the
+region, so the operation on the line has been decided while the line's miss
+entry was active and has joined it. ``STATUS.WALK_BUSY`` must stay set while
+the response is held, and the walker's write-back of a dirty copy must follow
+the failed access's last R beat or B at the memory port and carry the
+owner's data. A key refresh walk starts only after every miss entry has
+retired (interface section 6.4, steps 2 and 3), so a refresh walk's operation
+cannot wait behind a port request's failed read or uncached write, and no
+refresh variant of these tests is run.
+
 3. Placement Statistics
 =======================
 
