@@ -472,6 +472,12 @@ err_flag_reuse              Every miss entry taken again after a failed       9,
                             chain, first by uncached Writes that wait for
                             write-back entries and then by uncached Reads,
                             every response OKAY
+refresh_failed_read_write   Key refresh commanded while the region walk's     6.4, 8.4
+                            operations on two dirty copies wait behind a
+                            failed Read and a failed uncached Write: the
+                            refresh walk has no operation left on them
+                            (``CNT_HITS`` plus ``CNT_MISSES``), both copies
+                            written back, later Reads miss
 ==========================  ================================================  ==========
 
 In these tests the memory model fails one access of the line and holds its
@@ -484,8 +490,10 @@ the response is held, and the walker's write-back of a dirty copy must follow
 the failed access's last R beat or B at the memory port and carry the
 owner's data. A key refresh walk starts only after every miss entry has
 retired (interface section 6.4, steps 2 and 3), so a refresh walk's operation
-cannot wait behind a port request's failed read or uncached write, and no
-refresh variant of these tests is run.
+cannot wait behind a port request's failed read or uncached write.
+``refresh_failed_read_write`` therefore commands the refresh while a region
+walk's operations wait, and a copy that they leave valid shows as an extra
+operation of the refresh walk.
 
 3. Placement Statistics
 =======================

@@ -378,6 +378,85 @@ task test_walk_failed_read_fast();
 endtask
 
 // -----------------------------------------------------------------------------
+// Key refresh commanded while walker operations wait
+// -----------------------------------------------------------------------------
+
+// A refresh walk starts only after every miss entry has retired, so its own
+// operations never wait behind a port request. The region walk's operations
+// wait behind a failed read and a failed uncached write instead, with the
+// refresh commanded meanwhile, and copies they leave valid show as extra
+// operations of the refresh walk.
+task test_refresh_failed_read_write();
+  ref_pred p;
+  ref_req rd;
+  ref_req wr;
+  ref_req walk;
+  ref_req marker;
+  ref_addr_t x;
+  ref_addr_t y;
+  ref_addr_t addrs[$];
+  ref_dom_t doms[$];
+  logic [31:0] status;
+  longint base;
+  longint total;
+  int lines;
+  int dirty_lines;
+  int remaining;
+  wf_setup();
+
+  // Dirty copies of X and Y in region 0
+  wf_place(1, 0, WF_INSTALLER, x);
+  wf_place(1, 0, WF_UNCACHED, y);
+  region_lines(0, addrs, doms, dirty_lines);
+  lines = addrs.size();
+  rf_commit_keys();
+  wf_decided(base);
+
+  // Failing Read of X and uncached Write of Y, both held
+  start_batch();
+  wf_fail_access(WF_READ, x, WF_INSTALLER, 0, rd);
+  wf_fail_access(WF_WRITE, y, WF_UNCACHED, 0, wr);
+  wf_wait_decided(base + 2, WF_DECIDE_LIMIT, "port requests of the lines");
+
+  // Region walked, then the refresh commanded
+  p = new();
+  wf_move_region(0, 16'h0004, p);
+  walk = mk(REF_CLEAN_INV, x, WF_OWNER);
+  walk.pred = p;
+  review_batch.push_back(walk);
+  wf_wait_decided(base + 2 + lines, WF_SCAN_LIMIT, "walker Clean-Invalidates of the region");
+  remaining = model.valid_entries();
+  apb_write(RF_COMMAND, 32'h1);
+  marker = rf_model_refresh();
+  repeat (WF_MARGIN) @(posedge vif.clk);
+  apb_read(REG_STATUS, status);
+  if (!status[RF_REFRESH_BUSY] || !status[RF_WALK_BUSY])
+    fail($sformatf("STATUS %08h while walker operations wait behind held accesses", status));
+  if (!mem.held(x) || !mem.held(y)) fail("stimulus: an access is no longer held");
+  if (rd.done || wr.done) fail("failed access answered before its memory response");
+
+  // Released, refresh ends
+  mem.release_line(x);
+  mem.release_line(y);
+  rf_wait_refresh();
+  wait_idle(40000);
+  wf_decided(total);
+  if (total != base + 2 + lines + remaining)
+    fail($sformatf({"hits and misses rose by %0d, expected %0d: the refresh walk cleaned %0d ",
+                    "copies that the region walk left valid behind the failed accesses"},
+                   total - base, 2 + lines + remaining, total - base - 2 - lines - remaining));
+  if (wf_aw_count(x) != 1 || wf_aw_count(y) != 2)
+    fail($sformatf("%0d AXI writes of %011h and %0d of %011h, expected 1 and 2", wf_aw_count(x), x,
+                   wf_aw_count(y), y));
+  finish_batch();
+  rf_check_after_refresh();
+
+  wf_check_reread(x);
+  wf_check_reread(y);
+  check_counters();
+endtask
+
+// -----------------------------------------------------------------------------
 // Port Clean-Invalidate behind a failed write-back
 // -----------------------------------------------------------------------------
 
@@ -628,6 +707,7 @@ task automatic run_walk_fail_test(string name, output bit found);
     "port_ci_err_chain":          test_port_ci_err_chain();
     "walk_err_victim_wb":         test_walk_err_victim_wb();
     "err_flag_reuse":             test_err_flag_reuse();
+    "refresh_failed_read_write":  test_refresh_failed_read_write();
     default:                      found = 0;
   endcase
 endtask
