@@ -481,14 +481,15 @@ refresh_failed_read_write   Key refresh commanded while the region walk's     6.
 ==========================  ================================================  ==========
 
 In these tests the memory model fails one access of the line and holds its
-response until the test releases it. The walked region is removed only after
-the failing access is held, and the response is released only after
-``CNT_HITS`` plus ``CNT_MISSES`` has counted every walker operation of the
-region, so the operation on the line has been decided while the line's miss
-entry was active and has joined it. ``STATUS.WALK_BUSY`` must stay set while
-the response is held, and the walker's write-back of a dirty copy must follow
-the failed access's last R beat or B at the memory port and carry the
-owner's data. A key refresh walk starts only after every miss entry has
+response until the test releases it. In the walker tests the region is
+removed only after the failing access is held, and the response is released
+only after ``CNT_HITS`` plus ``CNT_MISSES`` has counted every walker operation
+of the region, so the operation on the line has been decided while the line's
+miss entry was active and has joined it. ``STATUS.WALK_BUSY`` must stay set
+while the response is held, and the walker's write-back of a dirty copy must
+carry the owner's data. In ``walk_failed_read`` and
+``walk_failed_uncached_write`` it must also follow the failed access's last R
+beat or B at the memory port. A key refresh walk starts only after every miss entry has
 retired (interface section 6.4, steps 2 and 3), so a refresh walk's operation
 cannot wait behind a port request's failed read or uncached write.
 ``refresh_failed_read_write`` therefore commands the refresh while a region

@@ -26,7 +26,8 @@ localparam int WF_NEIGHBOUR_LINES = 3;
 localparam longint WF_PAUSE_BOUND = (ENTRIES < 64) ? 1868 : 24503;
 localparam longint WF_SCAN_LIMIT  = WF_PAUSE_BOUND + 16 * (ENTRIES / 16);
 
-// Port requests are decided within this many cycles of their acceptance
+// Cycles the test allows for a port request to be decided or for a held
+// access to reach memory
 localparam longint WF_DECIDE_LIMIT = 2000;
 
 // Cycles the failing access stays held after the last walker operation was
@@ -151,7 +152,8 @@ task wf_place(bit dirty, int region, ref_dom_t failer, output ref_addr_t x);
   int w;
   fill_lines(WF_NEIGHBOUR, WF_NEIGHBOUR_LINES);
   do x = fresh_addr(WF_OWNER);
-  while (model.holds(failer, x) || sets_full(model, failer, x) || sets_full(model, WF_NEIGHBOUR, x));
+  while (model.holds(failer, x) || sets_full(model, failer, x) ||
+         sets_full(model, WF_NEIGHBOUR, x));
   if (dirty) r = mk(REF_WRITE, x, WF_OWNER, rand_line());
   else r = mk(REF_READ, x, WF_OWNER);
   serial_entry(r);
@@ -253,7 +255,7 @@ task wf_check_writeback(int kind, ref_addr_t x, bit dirty, int aw_before, line_t
   end
   answered = (kind == WF_READ) ? wf_rlast_at[x] : wf_b_at[x][wf_b_count(x) - 2];
   if (wf_aw_at[x][wf_aw_count(x) - 1] <= answered)
-    fail($sformatf("stimulus: walker write-back of %011h at cycle %0d, before the failed %s was answered at %0d",
+    fail($sformatf("walker write-back of %011h at cycle %0d, before the failed %s's answer at %0d",
                    x, wf_aw_at[x][wf_aw_count(x) - 1], what, answered));
 endtask
 
@@ -322,10 +324,10 @@ task wf_case(int kind, bit dirty, ref_dom_t failer, int region, logic [15:0] nex
   // Still waiting
   walk_busy(busy);
   if (!busy)
-    fail($sformatf("STATUS.WALK_BUSY clear while the walker's operation on %011h waits behind the held access",
-                   x));
+    fail($sformatf("STATUS.WALK_BUSY clear while the walker's operation on %011h waits", x));
   if (!mem.held(x)) fail($sformatf("stimulus: the access of %011h is no longer held", x));
-  if (first.done) fail($sformatf("failed access answered before its memory response: %s", first.show()));
+  if (first.done)
+    fail($sformatf("failed access answered before its memory response: %s", first.show()));
   if (wf_aw_count(x) - aw_before != int'(kind == WF_WRITE))
     fail($sformatf("stimulus: %0d AXI writes of %011h while the access is held",
                    wf_aw_count(x) - aw_before, x));
@@ -592,8 +594,7 @@ task test_walk_err_victim_wb();
   repeat (WF_MARGIN) @(posedge vif.clk);
   walk_busy(busy);
   if (!busy)
-    fail($sformatf("STATUS.WALK_BUSY clear while the walker's operation on %011h waits behind the held write-back",
-                   x));
+    fail($sformatf("STATUS.WALK_BUSY clear while the walker's operation on %011h waits", x));
   if (!mem.held(x)) fail($sformatf("stimulus: the write-back of %011h is no longer held", x));
   if (rd.done) fail($sformatf("Read answered before the write-back it waits for: %s", rd.show()));
 
