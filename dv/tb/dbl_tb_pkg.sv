@@ -949,6 +949,7 @@ package dbl_tb_pkg;
     `include "dbl_tests_drain.svh"
     `include "dbl_tests_stream.svh"
     `include "dbl_tests_walk_err.svh"
+    `include "dbl_tests_walk_fail.svh"
 
     task run_test(string name);
       case (name)
@@ -991,6 +992,7 @@ package dbl_tb_pkg;
           if (!found) run_drain_test(name, found);
           if (!found) run_stream_test(name, found);
           if (!found) run_walk_err_test(name, found);
+          if (!found) run_walk_fail_test(name, found);
           if (!found) begin
             fail($sformatf("unknown test %s", name));
             finish_test();
