@@ -9,11 +9,13 @@
 
 const
   REQS     : 3;
+  WALKS    : 1;
   TAG_SLOTS: 3;
   PIPE     : 2;
   TRACKERS : 1;
   SEQ_MAX  : 8;
   POISON   : REQS + 1;
+  WARM     : REQS + 2;
 
 type
   Addr   : scalarset(2);
@@ -24,8 +26,10 @@ type
   Wbb    : scalarset(2);
   ReqId  : 0..REQS-1;
   Count  : 0..REQS;
-  Value  : 0..POISON;
+  Value  : 0..WARM;
   Seq    : 0..SEQ_MAX;
+  WalkId : 0..WALKS-1;
+  Marks  : array[WalkId] of boolean;
 
   Op       : enum { OP_READ, OP_WRITE_FULL, OP_WRITE_PART, OP_CLEAN_INV };
   ReqState : enum { REQ_QUEUED, REQ_WAITING, REQ_PRIMARY, REQ_DONE };
@@ -34,18 +38,24 @@ type
   CmdKind  : enum { CMD_INSTALL, CMD_INVALIDATE };
   WbbState : enum { WBB_RESERVED, WBB_READY, WBB_WRITING };
 
+  -- doomed: waited in a chain when its miss entry failed, or joined it after
   Request: record
-    op   : Op;
-    addr : Addr;
-    dom  : Dom;
-    state: ReqState;
+    op    : Op;
+    addr  : Addr;
+    dom   : Dom;
+    state : ReqState;
+    walker: boolean;
+    walk  : WalkId;
+    doomed: boolean;
   end;
 
+  -- walk: the copy a walker operation was issued for
   Tag: record
     valid: boolean;
     addr : Addr;
     dom  : Dom;
     fptr : Entry;
+    walk : Marks;
   end;
 
   Meta: record
@@ -74,6 +84,7 @@ type
     wres   : Wbb;
     seq    : Seq;
     owns_wb: boolean;
+    fail   : boolean;
     err    : boolean;
     gen    : boolean;
     chain  : array[ReqId] of ReqId;
@@ -98,6 +109,7 @@ type
     vaddr   : Addr;
     vdom    : Dom;
     vvalue  : Value;
+    vwalk   : Marks;
     before  : array[Ment] of boolean;
   end;
 
@@ -107,6 +119,7 @@ type
     addr   : Addr;
     dom    : Dom;
     value  : Value;
+    walk   : Marks;
     before : array[Ment] of boolean;
     owned  : boolean;
     owner  : Ment;
@@ -115,7 +128,9 @@ type
 
 var
   req      : array[ReqId] of Request;
+  warm     : boolean;
   arrived  : Count;
+  walks    : 0..WALKS;
   pipe     : array[0..PIPE-1] of PipeItem;
   pipe_n   : 0..PIPE;
   tag      : array[Slot] of Tag;
@@ -140,6 +155,7 @@ procedure ResetAll();
 begin
   undefine req;
   arrived := 0;
+  walks := 0;
   undefine pipe;
   pipe_n := 0;
   undefine tag;
@@ -157,6 +173,13 @@ begin
   for w: Wbb do wbb[w].valid := false; endfor;
   undefine copy;
   for a: Addr do mem[a] := 0; endfor;
+end;
+
+function NoMarks(): Marks;
+var m: Marks;
+begin
+  for k: WalkId do m[k] := false; endfor;
+  return m;
 end;
 
 function Version(r: ReqId): Value;
@@ -239,10 +262,19 @@ begin
   return n;
 end;
 
+function Filled(): boolean;
+begin
+  return exists s: Slot do
+    tag[s].valid & !busy[tag[s].fptr] & !isundefined(copy[tag[s].addr][tag[s].dom])
+  endexists;
+end;
+
+-- A warm sequence ends without its walker operation when no copy is left.
 function Quiet(): boolean;
 begin
-  return arrived = REQS & pipe_n = 0 & eng_n = 0
-       & (forall r: ReqId do req[r].state = REQ_DONE endforall)
+  return (arrived = REQS | warm & arrived = REQS - WALKS & walks = 0 & !Filled())
+       & pipe_n = 0 & eng_n = 0
+       & (forall r: ReqId do r >= arrived | req[r].state = REQ_DONE endforall)
        & (forall t: Ment do !ment[t].active endforall)
        & (forall w: Wbb do !wbb[w].valid endforall);
 end;
@@ -260,17 +292,37 @@ begin
           endexists);
 end;
 
--- response port
-procedure Respond(r: ReqId);
+-- Port requests answer in order per address, OKAY or MEM_ERR. A walker
+-- operation completes without a response once the requests ahead of it have.
+procedure Respond(r: ReqId; good: boolean);
+var k: WalkId;
 begin
   for q: ReqId do
     if q < r then
-      assert req[q].addr != req[r].addr | req[q].state = REQ_DONE
+      assert req[q].walker | req[q].addr != req[r].addr | req[q].state = REQ_DONE
         "responses of one address leave in request order";
     endif;
   endfor;
   assert req[r].state != REQ_DONE "one response per request";
+  if req[r].walker then
+    k := req[r].walk;
+    assert (forall s: Slot do !tag[s].valid | !tag[s].walk[k] endforall) &
+           (forall w: Wbb do
+              !wbb[w].valid | wbb[w].state = WBB_RESERVED | !wbb[w].walk[k]
+            endforall)
+      "a walker operation leaves its copy invalid and in memory";
+  else
+    assert !good | !req[r].doomed "a request behind a failed access is answered MEM_ERR";
+  endif;
   req[r].state := REQ_DONE;
+end;
+
+-- every request waiting in the chain fails with the miss entry
+procedure Doom(t: Ment);
+begin
+  for i: ReqId do
+    if i < ment[t].count then req[ment[t].chain[i]].doomed := true; endif;
+  endfor;
 end;
 
 procedure PipePop();
@@ -308,7 +360,7 @@ begin
   seq_ctr := seq_ctr + 1;
 end;
 
-procedure WbbTake(w: Wbb; a: Addr; d: Dom; v: Value; owned: boolean; owner: Ment);
+procedure WbbTake(w: Wbb; a: Addr; d: Dom; v: Value; walk: Marks; owned: boolean; owner: Ment);
 begin
   assert wbb[w].valid & wbb[w].state = WBB_RESERVED "a write-back fills its reservation";
   for x: Wbb do
@@ -319,6 +371,7 @@ begin
   wbb[w].addr := a;
   wbb[w].dom := d;
   wbb[w].value := v;
+  wbb[w].walk := walk;
   for x: Ment do wbb[w].before[x] := false; endfor;
   wbb[w].owned := owned;
   if owned then wbb[w].owner := owner; else undefine wbb[w].owner; endif;
@@ -379,8 +432,7 @@ begin
     ment[t].count := 0;
     ment[t].issued := 0;
     ment[t].gen := false;
-  endif;
-  if !ment[t].active then
+    ment[t].err := false;
     undefine ment[t].wres;
   endif;
   ment[t].active := true;
@@ -392,7 +444,7 @@ begin
   undefine ment[t].entry;
   ment[t].seq := seq_ctr;
   ment[t].owns_wb := false;
-  ment[t].err := false;
+  ment[t].fail := false;
   Forget(t);
   req[r].state := REQ_PRIMARY;
 end;
@@ -417,6 +469,7 @@ begin
     eng[eng_n].vaddr := tag[meta[e].rptr].addr;
     eng[eng_n].vdom := tag[meta[e].rptr].dom;
     eng[eng_n].vvalue := copy[tag[meta[e].rptr].addr][tag[meta[e].rptr].dom];
+    eng[eng_n].vwalk := tag[meta[e].rptr].walk;
     undefine copy[tag[meta[e].rptr].addr][tag[meta[e].rptr].dom];
   endif;
   EngPush();
@@ -459,12 +512,12 @@ begin
     switch req[r].op
     case OP_READ:
       assert data[f] = copy[a][d] "read hit returns the domain's copy";
-      Respond(r);
+      Respond(r, true);
     case OP_WRITE_FULL, OP_WRITE_PART:
       data[f] := Version(r);
       copy[a][d] := Version(r);
       meta[f].dirty := true;
-      Respond(r);
+      Respond(r, true);
     case OP_CLEAN_INV:
       MakePrimary(t, r, a);
       if !Reserved(t) then WbbReserve(t, w); endif;
@@ -514,18 +567,45 @@ end;
 -- new requests and replays share the decision stage in arrival order
 ruleset op: Op; a: Addr; d: Dom do
   rule "arrive"
-    arrived < REQS & pipe_n < PIPE & Credits() < 2
+    arrived < REQS & (!warm | arrived - walks < REQS - WALKS) & pipe_n < PIPE & Credits() < 2
   ==>
   begin
     req[arrived].op := op;
     req[arrived].addr := a;
     req[arrived].dom := d;
     req[arrived].state := REQ_QUEUED;
+    req[arrived].walker := false;
+    req[arrived].doomed := false;
     pipe[pipe_n].req := arrived;
     pipe[pipe_n].replay := false;
     pipe[pipe_n].own := false;
     pipe_n := pipe_n + 1;
     arrived := arrived + 1;
+  end;
+endruleset;
+
+-- The walker cleans and invalidates a filled copy at any time. It takes a
+-- request of the sequence and a miss entry credit like a port request.
+ruleset s: Slot do
+  rule "walker issues"
+    arrived < REQS & walks < WALKS & pipe_n < PIPE & Credits() < 2 &
+    tag[s].valid & !busy[tag[s].fptr] & !isundefined(copy[tag[s].addr][tag[s].dom])
+  ==>
+  begin
+    req[arrived].op := OP_CLEAN_INV;
+    req[arrived].addr := tag[s].addr;
+    req[arrived].dom := tag[s].dom;
+    req[arrived].state := REQ_QUEUED;
+    req[arrived].walker := true;
+    req[arrived].walk := walks;
+    req[arrived].doomed := false;
+    tag[s].walk[walks] := true;
+    pipe[pipe_n].req := arrived;
+    pipe[pipe_n].replay := false;
+    pipe[pipe_n].own := false;
+    pipe_n := pipe_n + 1;
+    arrived := arrived + 1;
+    walks := walks + 1;
   end;
 endruleset;
 
@@ -553,7 +633,7 @@ ruleset t: Ment; s: Slot; e: Entry; install: boolean; w: Wbb do
     pipe_n > 0
   ==>
   var r: ReqId; a: Addr; replay: boolean; own: boolean; misses: boolean; ok: boolean;
-      stale: boolean;
+      stale: boolean; walk_err: boolean;
   begin
     r := pipe[0].req;
     replay := pipe[0].replay;
@@ -591,6 +671,7 @@ ruleset t: Ment; s: Slot; e: Entry; install: boolean; w: Wbb do
             if ment[m].active & ment[m].addr = a then
               ment[m].chain[ment[m].count] := r;
               ment[m].count := ment[m].count + 1;
+              if ment[m].err then req[r].doomed := true; endif;
             endif;
           endfor;
           req[r].state := REQ_WAITING;
@@ -609,15 +690,24 @@ ruleset t: Ment; s: Slot; e: Entry; install: boolean; w: Wbb do
       else
         assert ment[t].chain[0] = r "replay in chain order";
         ChainPop(t);
-        if ment[t].err then
-          Respond(r);
+        if ment[t].err & !req[r].walker then
+          cover "port request behind a walker primary answered MEM_ERR"
+            req[ment[t].prim].walker & req[ment[t].prim].doomed;
+          Respond(r, false);
         else
+          -- A walker replay ignores the chain's error and is decided by
+          -- lookup. The error stays with the entry for the waiters behind it.
+          walk_err := ment[t].err;
           if !(Hit(a, req[r].dom) & req[r].op != OP_CLEAN_INV) then
             -- new primary of the same miss entry, later replays squash (R3)
             ment[t].gen := !ment[t].gen;
             ment[t].issued := 0;
           endif;
           Decide(r, t, install, s, e, w);
+          cover "walker replay behind an error hits"
+            walk_err & ment[t].phase != PHASE_WBB & ment[t].kind = KIND_INV_HIT;
+          cover "walker replay behind an error misses"
+            walk_err & ment[t].phase != PHASE_WBB & ment[t].kind = KIND_INV_MISS;
         endif;
       endif;
     endif;
@@ -665,7 +755,7 @@ begin
       s := meta[e].rptr;
       assert tag[s].addr = eng[0].vaddr & tag[s].dom = eng[0].vdom "victim tag";
       assert data[e] = eng[0].vvalue "victim data is its line's last write";
-      WbbTake(w, tag[s].addr, tag[s].dom, data[e], false, eng[0].ment);
+      WbbTake(w, tag[s].addr, tag[s].dom, data[e], eng[0].vwalk, false, eng[0].ment);
       wbb[w].before := eng[0].before;
     else
       WbbFree(w);
@@ -674,7 +764,7 @@ begin
     assert meta[e].valid & busy[e] "invalidated line still present";
     if meta[e].dirty then
       assert data[e] = eng[0].vvalue "invalidated data is its line's last write";
-      WbbTake(w, eng[0].addr, eng[0].dom, data[e], true, eng[0].ment);
+      WbbTake(w, eng[0].addr, eng[0].dom, data[e], eng[0].vwalk, true, eng[0].ment);
       ment[eng[0].ment].owns_wb := true;
     else
       WbbFree(w);
@@ -702,6 +792,7 @@ begin
     tag[s].addr := eng[0].addr;
     tag[s].dom := eng[0].dom;
     tag[s].fptr := e;
+    for k: WalkId do tag[s].walk[k] := false; endfor;
     busy[e] := false;
     meta[e].valid := true;
     meta[e].dirty := eng[0].write;
@@ -709,7 +800,7 @@ begin
     if eng[0].write then
       data[e] := eng[0].value;
       copy[eng[0].addr][eng[0].dom] := eng[0].value;
-      Respond(ment[t].prim);
+      Respond(ment[t].prim, true);
       ment[t].phase := PHASE_ANSWERED;
     else
       undefine data[e];
@@ -754,8 +845,9 @@ begin
     undefine data[e];
   endif;
   undefine ment[t].entry;
-  Respond(ment[t].prim);
+  Respond(ment[t].prim, false);
   ment[t].err := true;
+  Doom(t);
   ment[t].phase := PHASE_ANSWERED;
 end;
 
@@ -763,7 +855,7 @@ end;
 -- R data, so misses can wait for a tracker while they hold their entries.
 function IssuesRead(t: Ment): boolean;
 begin
-  return !ment[t].err &
+  return !ment[t].fail &
          (ment[t].kind = KIND_INSTALL |
           ment[t].kind = KIND_UNCACHED & req[ment[t].prim].op = OP_READ);
 end;
@@ -777,15 +869,15 @@ ruleset t: Ment do
   begin
     r := ment[t].prim;
     a := ment[t].addr;
-    if ment[t].err then
+    if ment[t].fail then
       if Reserved(t) then WbbGiveBack(t); endif;
       FailPrimary(t);
     elsif ment[t].kind = KIND_INV_MISS then
       assert !OwesTo(t, a, false, req[r].dom) "memory holds the domain's data after clean-invalidate";
-      Respond(r);
+      Respond(r, true);
       ment[t].phase := PHASE_ANSWERED;
     elsif ment[t].kind = KIND_UNCACHED & req[r].op != OP_READ then
-      WbbTake(ment[t].wres, a, req[r].dom, Version(r), true, t);
+      WbbTake(ment[t].wres, a, req[r].dom, Version(r), NoMarks(), true, t);
       undefine ment[t].wres;
       ment[t].owns_wb := true;
       ment[t].phase := PHASE_WRITE;
@@ -802,9 +894,9 @@ ruleset t: Ment do
     mark_seq >= ment[t].seq & !ment[t].owns_wb
   ==>
   begin
-    assert ment[t].err | !OwesTo(t, ment[t].addr, false, req[ment[t].prim].dom)
+    assert ment[t].fail | !OwesTo(t, ment[t].addr, false, req[ment[t].prim].dom)
       "memory holds the domain's data after clean-invalidate";
-    Respond(ment[t].prim);
+    Respond(ment[t].prim, !ment[t].fail);
     undefine ment[t].entry;
     ment[t].phase := PHASE_ANSWERED;
   end;
@@ -833,7 +925,7 @@ ruleset t: Ment; good: boolean do
         copy[a][d] := mem[a];
       endif;
       if req[r].op = OP_READ then
-        Respond(r);
+        Respond(r, true);
       else
         -- partial write replays ahead of its waiters to merge its bytes
         for i: 0..REQS-2 do
@@ -876,7 +968,7 @@ ruleset w: Wbb; good: boolean do
       mem[a] := POISON;
       for x: Ment do
         if WaitsOnMemory(x) & ment[x].addr = a then
-          ment[x].err := true;
+          ment[x].fail := true;
         endif;
       endfor;
     endif;
@@ -884,9 +976,13 @@ ruleset w: Wbb; good: boolean do
       t := wbb[w].owner;
       assert ment[t].active & ment[t].owns_wb "write owner waits";
       ment[t].owns_wb := false;
-      ment[t].err := !good;
+      ment[t].fail := !good;
+      if !good then
+        ment[t].err := true;
+        Doom(t);
+      endif;
       if ment[t].kind = KIND_UNCACHED then
-        Respond(ment[t].prim);
+        Respond(ment[t].prim, good);
         ment[t].phase := PHASE_ANSWERED;
       endif;
     endif;
@@ -910,18 +1006,41 @@ ruleset t: Ment do
   end;
 endruleset;
 
--- A finished sequence starts again, so that its end is not taken for a deadlock.
-rule "restart"
-  Quiet()
-==>
+-- The warm start holds one dirty line and keeps one of its three requests
+-- for a walker operation, so that a failed access, a walker operation and a
+-- port request can share one chain.
+procedure Start(hot: boolean; a: Addr; d: Dom; e: Entry; s: Slot);
 begin
   ResetAll();
+  warm := hot;
+  if warm then
+    tag[s].valid := true;
+    tag[s].addr := a;
+    tag[s].dom := d;
+    tag[s].fptr := e;
+    for k: WalkId do tag[s].walk[k] := false; endfor;
+    meta[e].valid := true;
+    meta[e].dirty := true;
+    meta[e].rptr := s;
+    data[e] := WARM;
+    copy[a][d] := WARM;
+  endif;
 end;
 
-startstate
-begin
-  ResetAll();
-end;
+-- A finished sequence starts again, so that its end is not taken for a deadlock.
+ruleset hot: boolean; a: Addr; d: Dom; e: Entry; s: Slot do
+  rule "restart"
+    Quiet()
+  ==>
+  begin
+    Start(hot, a, d, e, s);
+  end;
+
+  startstate
+  begin
+    Start(hot, a, d, e, s);
+  end;
+endruleset;
 
 -- =============================================================================
 -- Properties
