@@ -13,7 +13,8 @@ decision, binds one of the trackers (its ARID) only while its memory read is
 outstanding, and reserves a write-back buffer (WBB) entry before it draws a
 victim. ``dv/murphi/dbl_msg.m`` follows the messages between the decision
 stage, the miss entries, the install engine, the WBB and memory, with each
-step taken atomically. ``dv/murphi/dbl_admit.m`` follows the same messages
+step taken atomically, and holds memory errors and the walker's
+Clean-Invalidates. ``dv/murphi/dbl_admit.m`` follows the same messages
 with two partitions, the quotas on miss entries at admission and on trackers
 at AR issue, response room, the region walker and the order in which freed
 trackers and WBB entries are handed out. ``dv/murphi/dbl_pipe.m`` follows the
@@ -46,15 +47,16 @@ compiles them. The build machine was shared with other work, so the wall
 times vary with its load.
 
 The table below gives the last run of each model, as it stands.
-``dbl_admit.m`` was run with ``--threads 2``, and ``dbl_msg.m`` and
-``dbl_pipe.m`` with ``--threads 1``, one beside the other. Every run ended
-with status 0: no property error, no deadlock and, where the model has it,
-the liveness property proved.
+``dbl_admit.m`` and ``dbl_msg.m`` were run with ``--threads 2`` and
+``dbl_pipe.m`` with ``--threads 1``. ``dbl_msg.m`` was run on its own
+through ``make model`` with ``MODELS`` and ``MODEL_THREADS`` set on the
+command line. Every run ended with status 0: no property error, no deadlock
+and, where the model has it, the liveness property proved.
 
 ===============  ==========  ===========  =========
 Model            States      Rules fired  Wall time
 ===============  ==========  ===========  =========
-``dbl_msg.m``    260,332     3,270,691    60 s
+``dbl_msg.m``    700,295     10,572,123   127 s
 ``dbl_admit.m``  1,729,018   9,296,434    157 s
 ``dbl_pipe.m``   408,683     7,583,364    180 s
 ===============  ==========  ===========  =========
@@ -79,8 +81,9 @@ each one stands for.
 Rule                            Action
 ==============================  ============================================================
 arrive                          A request (Read, full Write, partial Write or Clean-Invalidate, any address and domain) takes a miss entry credit and enters the decision stage.
+walker issues                   The walker takes a miss entry credit and sends a Clean-Invalidate of any filled copy (address and domain) to the decision stage. It is never answered on the response port and completes instead.
 issue replay                    A miss entry whose primary has answered sends its next waiter to the decision stage.
-decide                          The oldest item in the decision stage merges, hits, allocates, installs, goes uncached, waits for a WBB entry, replays or is squashed. An install, a Clean-Invalidate hit and an uncached write reserve a WBB entry first.
+decide                          The oldest item in the decision stage merges, hits, allocates, installs, goes uncached, waits for a WBB entry, replays or is squashed. An install, a Clean-Invalidate hit and an uncached write reserve a WBB entry first. A port request's replay behind a failed access is answered MEM_ERR, and a walker operation's replay is decided by lookup.
 write-back entry handed         A free WBB entry is reserved for a primary that waits for one, and the primary enters the decision stage again.
 engine resolve victim           The install engine reads the victim's metadata. A dirty victim or a dirty invalidated line fills the reserved WBB entry, and a clean or free one gives it back.
 engine write tags and mark      The victim tag is written invalid, the new tag and metadata are written, a full Write's data is written and answered, and the command is marked.
@@ -88,7 +91,7 @@ miss entry acts on memory       A miss entry whose older installs are marked and
 clean-invalidate hit answers    A Clean-Invalidate hit answers once its invalidation is marked and its write-back, if any, has its B response.
 memory read response            R data for any outstanding read, in any order, OKAY or an error. The tracker is freed.
 write address                   A WBB entry issues its AW when no older entry holds its address.
-memory write response           B for any outstanding write, OKAY or an error.
+memory write response           B for any outstanding write, OKAY or an error. An error fails the miss entries of the address that wait for memory, and the owner's chain.
 miss entry retires              A miss entry whose primary is answered, chain is empty and replay is out of the pipeline becomes free.
 ==============================  ============================================================
 
@@ -97,28 +100,45 @@ generator draw and the entry reserved. An install may take any free slot and any
 tracker holds. A miss may go uncached when no slot is free (conflict) or when
 some entry is locked (four locked draws are then possible).
 
+A miss entry carries two error flags. The primary's flag fails the primary
+itself, after a read error or when a write it waits for fails. The chain's
+flag is set when the primary is answered MEM_ERR, and the port requests of
+the chain then replay as MEM_ERR. A walker operation's replay and the
+chain's flag follow decisions M12 and M13 (section 6).
+
 2.2 Size
 --------
 
 The model is run at the size below. Addresses, domains, entries, slots, miss
 entries and WBB entries are scalarsets, and rumur's symmetry reduction is on.
 
-======================  =====
-Item                    Size
-======================  =====
-Requests per sequence   3
-Line addresses          2
-Domains                 2
-Data entries            2
-Tag slots               3
-Miss entries            2
-Trackers                1
-WBB entries             2
-Decision stage depth    2
-======================  =====
+===========================  =========================================
+Item                         Size
+===========================  =========================================
+Requests per sequence        3
+Walker operations            1 per sequence, one of the 3 requests
+Line addresses               2
+Domains                      2
+Data entries                 2
+Tag slots                    3
+Miss entries                 2
+Trackers                     1
+WBB entries                  2
+Decision stage depth         2
+Start states                 2
+===========================  =========================================
+
+The first start state has every tag invalid, and its three requests may
+include a walker operation or not. The second holds one dirty line and keeps
+one of its three requests for a walker operation, so that a failed access, a
+walker operation and a port request can wait in one chain. A sequence from it
+ends without the walker operation only when no filled copy is left. A run in
+which the second start state's three requests were all free was stopped by
+the 300 s limit after about 1.34 million states.
 
 Data values are version numbers. Memory starts at 0, the write of request
-``r`` stores ``r + 1``, and a failed write leaves a poison value.
+``r`` stores ``r + 1``, the dirty line of the second start state holds a
+value of its own, and a failed write leaves a poison value.
 
 2.3 Properties
 --------------
@@ -130,12 +150,14 @@ as an error.
 ======================================================  ==========================================================
 Property                                                Check
 ======================================================  ==========================================================
-Per-address order                                       A response is sent only when every older request to its address has been answered.
+Per-address order                                       A response is sent only when every older port request to its address has been answered. A walker operation completes only after them too.
 One response per request                                A request is never answered twice.
 Read data                                               A read hit returns the value the domain's copy must hold (its last write, or the memory value it was filled with).
 Victim and invalidation data                            The data read out for a write-back is the line's last written value.
 Memory sees earlier write-backs                         When read data returns OKAY, no write-back of the address that was owed at the reader's decision is still pending.
 Clean-Invalidate                                        On an OKAY response, no write-back of the address carrying the domain's data and owed at its decision is still pending.
+Walker operation                                        When a walker operation completes, the copy it was issued for is no longer valid and no write-back of that copy's data is left in the slice. Memory has therefore taken the data, or the write failed and left poison.
+MEM_ERR behind a failed access                          A port request that waited in the chain of a miss entry when its access failed, or that joined the entry afterwards, is answered MEM_ERR. Walker operations in the chain do not change this.
 Entry ownership                                         No two valid tags share an entry.
 One tag per address and domain                          No two valid, non-busy tags hold one address and domain.
 Tag and metadata                                        Every valid tag's entry is valid and points back to it.
@@ -144,8 +166,18 @@ WBB reservation                                         Every reserved WBB entry
 Tracker use                                             A tracker is bound only to a miss entry whose read is outstanding.
 One miss entry per address                              No two active miss entries hold one address.
 Replay order                                            A replay leaves its chain only from the head.
-Progress                                                The idle state is reachable from every state, and no state is stuck.
+Progress                                                The idle state is reachable from every state, and no state is stuck. Every walker operation therefore completes.
 ======================================================  ==========================================================
+
+The walker operation's copy is marked when the operation is issued. The
+mark follows the copy's data into a victim or invalidation command and into
+its WBB entry, and it is gone once the copy is invalid and its write has its
+B response. A later copy of the same address and domain is not marked.
+
+The model carries three covers, and a cover that is never hit fails the run.
+They are a walker replay behind a failed access that hits its copy, one that
+misses, and a port request answered MEM_ERR behind a walker operation that
+became the primary after the failure. The last run hit all three.
 
 2.4 Left out
 ------------
@@ -153,14 +185,20 @@ Progress                                                The idle state is reacha
 The model takes each step atomically and has no pipeline timing, which
 ``dbl_pipe.m`` covers. Stash is not modelled, because it behaves as a Write.
 A partial write stores a new version instead of merging bytes. There is one
-partition, no relocation, no response backpressure and no key refresh. The
-quotas, response room, the region walker and the order of handing out freed
-trackers and WBB entries are in ``dbl_admit.m``, and here any waiting miss
-entry may take a freed one. With one tracker against two miss entries a miss
-can wait for a tracker while it holds its entry. A run with four requests per
-sequence was stopped by the 300 s limit after about 6.2 million states with
-the earlier tracker model, so sequences of four or more requests are not
-covered.
+partition, no relocation, no response backpressure and no key swap. The
+quotas, response room, the walker's credit and WBB priority and the order of
+handing out freed trackers and WBB entries are in ``dbl_admit.m``, and here
+any waiting miss entry may take a freed one. The walk itself, its order and
+its pause of admission are not modelled. A walker operation is issued at any
+time for any filled copy, so it stands for a region walk and a key refresh
+alike. With one walker operation per sequence, two walker operations never
+share a chain. A walker replay behind a failed access that waits for a WBB
+entry is not reached at this size. A run of a copy with a cover for it
+searched the same 700,295 states and did not hit it. With one tracker
+against two miss entries a miss can wait for a tracker while it holds its
+entry. A run with four requests per sequence was stopped by the 300 s limit
+after about 6.2 million states with the earlier tracker model, so sequences
+of four or more requests are not covered.
 
 3. Pipeline Model
 =================
@@ -625,7 +663,32 @@ settled, which decisions AD5 and AD6 give: a decision that finds no WBB
 entry still takes its miss entry, and its primary is decided again with a
 new lookup when an entry is handed to it. ``dbl_pipe.m`` also found no case
 with the reservation stall and the tracker wait, and every cover, including
-the new ones, was hit.
+the new ones, was hit. With walker operations and decisions M12 and M13 the
+search of ``dbl_msg.m`` also ends with no error (section 1.1).
+
+To show that the model notices the case of a walker Clean-Invalidate behind
+a failed access, two rules were planted, each in a copy of the model, and
+each copy was run with one thread at the size of section 2.2. The table
+below gives the first property each copy failed. The trace length counts the
+rules fired after the start state, and rumur's breadth-first search makes it
+the shortest.
+
+====================================================================  ========================================================  =======  =====
+Planted rule                                                          First failure                                             States   Trace
+====================================================================  ========================================================  =======  =====
+A walker replay with the chain's error completes without a lookup     a walker operation leaves its copy invalid and in memory  51,807   10
+A walker operation that becomes the primary clears the chain's error  a request behind a failed access is answered MEM_ERR      416,263  17
+====================================================================  ========================================================  =======  =====
+
+In the first trace, from the warm start with dirty line (A, D0), a Read of A
+by D1 misses and installs into the free entry, and the walker issues a
+Clean-Invalidate of (A, D0), which joins the Read's miss entry. The read
+returns an error, the Read is answered MEM_ERR, and the walker operation
+replays with the error and completes while (A, D0) stays valid and dirty. In
+the second trace the Read draws the dirty line as its victim, a port
+Clean-Invalidate of A by D1 joins behind the walker operation, and the
+victim's write fails. The Read fails, the walker operation replays, misses
+and completes, and the port Clean-Invalidate is then answered OKAY.
 
 5.4 Admission model
 -------------------
@@ -808,7 +871,7 @@ No.  Decision
 M1   While a victim's tag is busy, a new tag of the same address and domain can be installed beside it. The rule "one valid tag per address and domain" counts only tags that are not busy.
 M2   A Clean-Invalidate hit of a dirty line answers only when its invalidation has been marked and its write-back has its B response. Without the first condition a fast B could free the entry before its tag is written invalid.
 M3   The requests that wait for a write-back are the trackers of its address that have not yet made their memory action (installing Read or partial Write, uncached access, Clean-Invalidate miss). When that write fails, such a tracker answers its primary MEM_ERR, releases its entry as after a read error, and replays every waiter with ``err``.
-M4   When a write owned by a tracker fails (dirty Clean-Invalidate hit, uncached write), the primary and every waiter in its chain are answered MEM_ERR.
+M4   When a write owned by a tracker fails (dirty Clean-Invalidate hit, uncached write), the primary and every waiter in its chain are answered MEM_ERR, walker operations excepted (M12).
 M5   Memory contents after a failed write are undefined. Later reads return them with OKAY.
 M6   Write-backs of one address reach memory in the order they enter the WBB. A write-back chosen by a younger install can be written while an older read of the same address from another domain is outstanding, and that read may return either value.
 M7   "A later request that reads memory sees every earlier write" is taken in decision order. Every write-back that is owed when the reading request is decided (a dirty victim already drawn, or a WBB entry) reaches memory before the read.
@@ -816,6 +879,8 @@ M8   A full-line Write that installs does not wait for a WBB entry of its addres
 M9   An uncached partial Write is sent as a strobed write and reads nothing. The phrase "installing or uncached Read or partial Write" in ``doc/design.rst`` section 7.3 means an installing partial Write only.
 M10  When a waiter becomes the primary of its tracker, the entry held for the previous install is no longer locked. The tracker holds only the entry of its newest install.
 M11  One bit of ``gen`` is enough, because every stale replay is decided before any replay issued under the newer value.
+M12  A walker Clean-Invalidate that replays behind a failed access is not failed with it. It is decided by lookup like a new Clean-Invalidate of its copy and keeps the miss entry it joined. A hit becomes the entry's primary and cleans and invalidates the copy, and a miss becomes a Clean-Invalidate miss primary.
+M13  The chain's error flag stays with the miss entry when a walker operation becomes its primary or waits for a WBB entry, and the walker primary's own error is ORed into it. Only the allocation of a free miss entry clears it. Every port request in the chain when the access failed, and every one that joins the entry before it retires, is answered MEM_ERR.
 ===  ==============================================================================================================
 
 The table below lists the decisions taken in ``dbl_pipe.m``.
