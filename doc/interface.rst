@@ -904,22 +904,19 @@ The table below gives the outcome of each error.
      - Outcome
    * - Error response on a memory read
      - The line is not installed. The request and every request waiting
-       behind it on the address are answered MEM_ERR in order (a walker
-       Clean-Invalidate excepted, section 8.4), except a malformed request
-       among them, which is answered REQ_ERR in its place. MEM_READ_ERR is
-       raised.
+       behind it on the address are answered MEM_ERR in order, except a
+       malformed request among them, which is answered REQ_ERR in its place.
+       MEM_READ_ERR is raised.
    * - Error response on a write-back
      - Counted, MEM_WRITE_ERR raised and the address captured. Every request
-       waiting for that write is answered MEM_ERR (a walker Clean-Invalidate
-       excepted, section 8.4). A miss that has installed its line and waits
-       for that write before it reads memory is failed as on a read error:
-       its line is not installed, its tag and data entry are released, and it
-       and its waiters are answered MEM_ERR (a walker Clean-Invalidate
-       excepted, section 8.4).
+       waiting for that write is answered MEM_ERR. A miss that has installed
+       its line and waits for that write before it reads memory is failed as
+       on a read error: its line is not installed, its tag and data entry are
+       released, and it and its waiters are answered MEM_ERR.
    * - Error response on an uncached write
      - Counted, MEM_WRITE_ERR raised and the address captured. The request
        and every request waiting behind it on the address are answered
-       MEM_ERR (a walker Clean-Invalidate excepted, section 8.4).
+       MEM_ERR.
    * - Malformed request
      - Answered REQ_ERR, MALFORMED raised.
    * - Illegal APB access
