@@ -576,3 +576,122 @@ table below lists the findings.
        measured.
      - ``sparse_miss_stream``: 0.500 lines per cycle at full size, 0.476 at
        128 KB
+
+6. Walker Error Findings
+========================
+
+A walker Clean-Invalidate that waited in the chain of a failed memory access
+was answered with the chain's error and never looked up, so a region walk or
+a key refresh could leave a dirty copy valid. The changed design, in which
+such an operation is decided by lookup while the requests behind it keep the
+chain's error (interface specification, sections 8.4 and 9), was reviewed
+before its RTL by a reviewer who had only the requirements and the changed
+design. The table below lists the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - E1
+     - Two domains hold dirty copies of a line in a walked region and the
+       first copy's write-back fails. The second copy's operation must still
+       write its line back and invalidate it.
+     - high
+     - Built as proposed. The replay of a walker slot carries no error flag.
+     - ``walk_failed_writeback`` (full size and 128 KB): fails on the
+       earlier RTL, passes
+   * - E2
+     - Port Reads of the line that join before and after the second walker
+       operation, and one that joins after the error response. The set of
+       requests answered MEM_ERR was not defined.
+     - medium
+     - One error flag for each miss entry. Section 9 states that every
+       request joining the entry before it is given back is answered MEM_ERR,
+       a walker Clean-Invalidate excepted.
+     - ``walk_err_waiters`` (128 KB): pass
+   * - E3
+     - The entry's error flag was to be cleared only by an allocation. An
+       entry taken through a write-back entry wait is a fresh allocation too,
+       and would answer its requests MEM_ERR with no error.
+     - high
+     - The flag is cleared by every allocation and kept by a replay primary
+       and a replay that waits for a write-back entry. Assertion
+       ``a_alloc_err_clear``.
+     - ``err_flag_reuse`` (formal size), mshr unit test: pass
+   * - E4
+     - A walker replay now looks the line up, so the release of a failed
+       install must be complete before the waiters replay.
+     - medium
+     - The waiters of a failed install replay only after its release is
+       done. Assertion ``a_release_first``.
+     - ``walk_failed_read`` (full size and 128 KB), ``walk_failed_read_fast``
+       (128 KB): fail on the earlier RTL, pass
+   * - E5
+     - The error row of an uncached write did not say that its waiters are
+       answered MEM_ERR, nor that the error is counted and its address
+       captured.
+     - medium
+     - Section 9 row rewritten.
+     - ``walk_failed_uncached_write`` (full size and 128 KB): fails on the
+       earlier RTL, passes
+   * - E6
+     - A miss failed by its victim's write-back error answers its waiters
+       MEM_ERR, and the walker exception was not stated for it.
+     - low
+     - Stated once below the error table of section 9.
+     - ``walk_err_victim_wb`` (128 KB): fails on the earlier RTL, passes
+   * - E7
+     - A walker replay after an error that finds no free write-back entry.
+     - medium
+     - Holds as built. The replay waits with walker priority, and the
+       requests behind it keep the error.
+     - ``walk_err_wbb_wait`` (128 KB): fails on the earlier RTL, passes
+   * - E8
+     - Three copies of a line, the first write-back failing, and walker
+       replays squashed by a new primary.
+     - low
+     - Holds as built.
+     - ``walk_err_squash`` (128 KB): fails on the earlier RTL, passes
+   * - E9
+     - A key refresh with 43 dirty lines, one of whose write-backs fails
+       while another domain's copy of the line waits.
+     - high
+     - Covered by the E1 fix.
+     - ``refresh_failed_writeback`` (full size and 128 KB): fails on the
+       earlier RTL, passes. ``refresh_failed_read_write`` (full size and
+       128 KB)
+   * - E10
+     - At the formal size two walker operations never share a chain, so the
+       formal runs cannot reach the case, and no property states that a
+       walked region is left empty when memory returns errors.
+     - medium
+     - The message model holds walker operations behind failed accesses and
+       checks that each one leaves its copy invalid (``doc/models.rst``). No
+       formal property was added.
+     - ``make model`` (``dbl_msg.m``): pass, and a copy with the old rule
+       fails
+   * - E11
+     - A request behind a walker operation decided after an error also
+       waits for that operation's write-back.
+     - low
+     - Section 8.4 states the added wait. No cycle bound is stated for it.
+     - ``walk_err_waiters`` prints the wait, unchecked against a bound
+   * - E12
+     - A port Clean-Invalidate answered MEM_ERR from a failed chain leaves
+       its domain's copy valid, against the unconditional last paragraph of
+       section 3.5.
+     - low
+     - Section 3.5 speaks of an OKAY response, and section 9 states that a
+       request answered from a failed chain changes no cache state.
+     - ``port_ci_err_chain`` (128 KB): pass
+   * - E13
+     - The wording of the new section 8.4 paragraph left out the failed
+       walker operation, the counters and the miss-entry charge.
+     - low
+     - Reworded.
+     - none, wording
