@@ -613,7 +613,7 @@ design. The table below lists the findings.
      - One error flag for each miss entry. Section 9 states that every
        request joining the entry before it is given back is answered MEM_ERR,
        a walker Clean-Invalidate excepted.
-     - ``walk_err_waiters`` (128 KB): pass
+     - ``walk_err_waiters`` (128 KB): fails on the earlier RTL, passes
    * - E3
      - The entry's error flag was to be cleared only by an allocation. An
        entry taken through a write-back entry wait is a fresh allocation too,
@@ -664,7 +664,7 @@ design. The table below lists the findings.
      - Covered by the E1 fix.
      - ``refresh_failed_writeback`` (full size and 128 KB): fails on the
        earlier RTL, passes. ``refresh_failed_read_write`` (full size and
-       128 KB)
+       128 KB): fails on the earlier RTL, passes
    * - E10
      - At the formal size two walker operations never share a chain, so the
        formal runs cannot reach the case, and no property states that a
