@@ -84,6 +84,8 @@ module dbl_mshr_read
   part_t  [    TRACKERS-1:0] bound_part_r;
   count_t [  PARTITIONS-1:0] held_r;
   count_t [  PARTITIONS-1:0] held_nxt;
+  count_t [  PARTITIONS-1:0] gap_r;
+  count_t [  PARTITIONS-1:0] gap_nxt;
   count_t                    free_r;
   count_t                    free_nxt;
   logic   [MISS_ENTRIES-1:0] older_r       [MISS_ENTRIES];
@@ -124,6 +126,11 @@ module dbl_mshr_read
   // all partitions, so the offsets of the cases stay off the reserve adder.
   // The free count is the first term of the reserve sum, so each margin is
   // read from the sign and low bits of one result.
+  //
+  // The reserve sum adds registered gaps. Each gap is formed in the cycle
+  // before from the count that held_r takes next and the minimum of that
+  // cycle, so a written minimum reaches the sum one cycle after the count
+  // tests.
   function automatic quota_set_t quota_of(logic part_fits, logic part_fits_next,
                                           logic part_below, logic part_below_next,
                                           logic margin_one, logic margin_two,
@@ -138,7 +145,6 @@ module dbl_mshr_read
   endfunction
 
   balance_t                    balance;
-  count_t                      gap             [PARTITIONS];
   logic       [PARTITIONS-1:0] below_min;
   logic       [PARTITIONS-1:0] at_min;
   logic       [PARTITIONS-1:0] below_next;
@@ -175,8 +181,7 @@ module dbl_mshr_read
       fits[p]       = held_r[p] < count_t'(i_part_max[p]);
       fits_next[p]  = held_r[p] + count_t'(1) < count_t'(i_part_max[p]);
       fits_freed[p] = held_r[p] <= count_t'(i_part_max[p]);
-      gap[p]        = below_min[p] ? count_t'(i_part_min[p]) - held_r[p] : '0;
-      balance -= balance_t'(gap[p]);
+      balance -= balance_t'(gap_r[p]);
     end
 
     // Free count against the reserve
@@ -458,9 +463,20 @@ module dbl_mshr_read
   end
 
   // Each count takes one of three values, so the late bind and free flags
-  // only select
-  logic [PARTITIONS-1:0] held_up;
-  logic [PARTITIONS-1:0] held_down;
+  // only select, for the count and for its gap below the minimum
+  logic   [PARTITIONS-1:0] held_up;
+  logic   [PARTITIONS-1:0] held_down;
+  count_t [PARTITIONS-1:0] gap_same;
+  count_t [PARTITIONS-1:0] gap_up;
+  count_t [PARTITIONS-1:0] gap_down;
+
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      gap_same[p] = below_min[p] ? count_t'(i_part_min[p]) - held_r[p] : '0;
+      gap_up[p]   = below_next[p] ? count_t'(i_part_min[p]) - held_r[p] - count_t'(1) : '0;
+      gap_down[p] = at_min[p] ? count_t'(i_part_min[p]) - held_r[p] + count_t'(1) : '0;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
@@ -468,10 +484,13 @@ module dbl_mshr_read
       held_down[p] = i_free_valid && free_part_vec[p];
       if (held_up[p] && !held_down[p]) begin
         held_nxt[p] = held_r[p] + count_t'(1);
+        gap_nxt[p]  = gap_up[p];
       end else if (held_down[p] && !held_up[p]) begin
         held_nxt[p] = held_r[p] - count_t'(1);
+        gap_nxt[p]  = gap_down[p];
       end else begin
         held_nxt[p] = held_r[p];
+        gap_nxt[p]  = gap_same[p];
       end
     end
   end
@@ -484,6 +503,7 @@ module dbl_mshr_read
     if (!i_rst_n) begin
       busy_r        <= '0;
       held_r        <= '0;
+      gap_r         <= '0;
       free_r        <= count_t'(TRACKERS);
       waiting_r     <= '0;
       quota_r       <= '0;
@@ -501,6 +521,7 @@ module dbl_mshr_read
     end else begin
       busy_r        <= busy_nxt;
       held_r        <= held_nxt;
+      gap_r         <= gap_nxt;
       free_r        <= free_nxt;
       waiting_r     <= i_ar_req & ~({MISS_ENTRIES{ar_load}} & pick_vec);
       quota_r       <= quota_nxt;
@@ -617,9 +638,30 @@ module dbl_mshr_read
     (bound_once == (i_rdata & ~last_waiting)) && (bound_twice == '0))
   else $error("dbl_mshr_read: tracker binding differs from the outstanding reads");
 
+  // Each registered gap is the current count against the minimum of the
+  // cycle before
+  logic   [PARTITIONS-1:0][TRK_W:0] min_last_r;
+  count_t [PARTITIONS-1:0]          gap_ref;
+
+  always_ff @(posedge i_clk) begin
+    min_last_r <= i_part_min;
+  end
+
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      gap_ref[p] = (held_r[p] < count_t'(min_last_r[p])) ? count_t'(min_last_r[p]) - held_r[p] : '0;
+    end
+  end
+
+  a_gap_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> gap_r == gap_ref)
+  else $error("dbl_mshr_read: registered reserve gap differs from the count");
+
   // The frees and the bind of the last cycle are both in the quota, so it
-  // matches the rule on the current counts, except in the first cycle after
-  // reset or after a change of the limits
+  // matches the rule on the current counts. The reserve sum in it was formed
+  // from gaps registered against the minimums of two cycles back, and the
+  // gaps reset to zero, so the check waits two cycles after reset and after
+  // a change of a minimum. A changed maximum is exact after one cycle.
   logic [PARTITIONS-1:0] rule_quota;
 
   always_comb begin
@@ -631,7 +673,8 @@ module dbl_mshr_read
 
   a_quota_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && $stable(i_part_min) && $stable(i_part_max) |-> quota == rule_quota)
+    $past(i_rst_n) && $past(i_rst_n, 2) && $stable(i_part_min) && $past($stable(i_part_min))
+    && $stable(i_part_max) |-> quota == rule_quota)
   else $error("dbl_mshr_read: tracker quota differs from the rule on the counts");
 
   a_pick_oldest :
