@@ -897,10 +897,10 @@ partition at or below its minimum or above it. The free tracker's partition
 selects among the three free cases whatever the handshake, and the free flag
 only chooses between that result and the no-free case at the register input,
 because the flag follows the data store's ready for the beat in the read data
-register. The test in use is thus exactly
-the rule on the current counts (``a_quota_exact``), except in the cycle after
-a change of the limits. A partition below its minimum is never held off by
-the binds of other partitions while a tracker is free.
+register. The test in use is thus exactly the rule on the current counts
+(``a_quota_exact``), except in the cycle after a change of a maximum and the
+two cycles after a change of a minimum. A partition below its minimum is never
+held off by the binds of other partitions while a tracker is free.
 
 Read beats are registered at the port together with the miss entry bound to
 their ARID, so the entry lookup and the fill address start from registers.
@@ -1332,6 +1332,9 @@ The tracker quota counts bound trackers per partition in registers
 (``held_r``) beside a free count, and the registered quota test is computed
 from them with the sum of unused minimums. The AR pick and the bind take
 the registered and late parts of their inputs apart, as section 7.3 gives.
+Each unused minimum is registered (``gap_r``) from the count that ``held_r``
+takes next, so a written minimum reaches the reserve sum one cycle after the
+count tests of its own partition.
 The free count is subtracted in the same adder tree as the unused
 minimums, and the three margins that the quota versions need (the free
 count at least the reserve, above it, and at least two above it) are read
