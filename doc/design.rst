@@ -946,6 +946,11 @@ replay that returns ``DEC_REPLAY_DONE`` leaves the chain.
 ``DEC_REPLAY_SQUASH`` and stay in the chain. An entry retires when its
 primary is done and its chain is empty.
 
+One replay a cycle is issued, picked round-robin among the entries with a
+waiter to offer. The pick reads registers only. A decision that makes the
+picked entry's replay its primary in that cycle cancels the issue, and no
+other entry's replay issues in that cycle.
+
 A retiring entry pulses ``o_ent_free_valid`` in the next cycle with the
 partition it was charged to. At most one entry retires in a cycle. A read
 retiring with its last beat goes first, and the other candidates wait.

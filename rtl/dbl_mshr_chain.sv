@@ -107,13 +107,20 @@ module dbl_mshr_chain
   logic                    replay_err_r;
   logic                    replay_wbb_r;
 
+  // The pick is made from registers alone. A decision that makes the picked
+  // entry's replay the primary in this cycle only cancels the load, which
+  // keeps the decision record off the arbiter.
+  logic replay_cancel;
+
   always_comb begin
     for (int t = 0; t < MISS_ENTRIES; t++) begin
-      replay_req[t] = i_replaying[t] && cursor_valid_r[t] && !stale_r[t] && !dec_primary[t];
+      replay_req[t] = i_replaying[t] && cursor_valid_r[t] && !stale_r[t];
     end
 
-    replay_pick = rr_ent(replay_req, replay_last_r);
-    replay_load = (|replay_req) && (!replay_valid_r || i_replay_ready);
+    replay_pick   = rr_ent(replay_req, replay_last_r);
+    replay_cancel = i_dec_valid && (i_dec_ent == replay_pick)
+                 && ((i_dec_kind == DEC_REPLAY_PRIMARY) || (i_dec_kind == DEC_REPLAY_WBB_WAIT));
+    replay_load   = (|replay_req) && !replay_cancel && (!replay_valid_r || i_replay_ready);
   end
 
   // ---------------------------------------------------------------------------
