@@ -589,32 +589,32 @@ step 12 on (``skip``).
 5.1 CI set
 ----------
 
-The CI set was last run one run at a time (``make -k -j1 formal``) on this
-RTL and harness, under a one-minute load of about 9 to 14 on the shared
-8-thread machine. The whole target took 652 s, and the table below gives
+The CI set was last run on this RTL and harness two runs at a time
+(``make -j2 formal``), beside layout and simulation runs on the shared
+8-thread machine. The whole target took 714 s, and the table below gives
 its lines. The times are wall-clock times and include the model build,
 which is most of the time of a run on ``abc`` up to depth 28.
 
 ===================  ====================================  =====
 Run                  Result                                Time
 ===================  ====================================  =====
-``bound_tag``        Proved                                10 s
-``draw_formal``      Proved                                47 s
-``draw_layout``      Proved                                30 s
-``draw_full``        Proved                                31 s
-``part_cut_induct``  Proved                                77 s
-``quota_counts``     Proved                                144 s
-``quota_starve``     Proved                                26 s
-``wbb_order``        Proved                                77 s
-``wbb_counts``       Proved                                3 s
-``wbb_bmc``          Bounded, depth 20, no counterexample  3 s
-``formal_safety``    Bounded, depth 28, no counterexample  201 s
+``bound_tag``        Proved                                  8 s
+``draw_formal``      Proved                                 29 s
+``draw_layout``      Proved                                 32 s
+``draw_full``        Proved                                 31 s
+``part_cut_induct``  Proved                                472 s
+``quota_counts``     Proved                                164 s
+``quota_starve``     Proved                                  4 s
+``wbb_order``        Proved                                169 s
+``wbb_counts``       Proved                                  2 s
+``wbb_bmc``          Bounded, depth 20, no counterexample    2 s
+``formal_safety``    Bounded, depth 28, no counterexample  377 s
 ===================  ====================================  =====
 
 With every run side by side (``make -j8``, as CI runs it) the target takes
 as long as its longest run, ``formal_safety``, which took 92 to 446 s in the
 runs of this release depending on the load. ``part_cut_induct`` took 57 to
-108 s without ``a_conf_miss``. With ``a_conf_miss`` assumed, its induction
+472 s without ``a_conf_miss``. With ``a_conf_miss`` assumed, its induction
 step was still open after 4 minutes on this RTL and was stopped.
 Before the bound checker was limited to the bound runs, the induction step
 of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes.
@@ -860,16 +860,16 @@ only one checked against.
 -----------------
 
 The table below gives the runs of ``dbl_quota.sby`` on ``dbl_mshr_read`` of
-this RTL, with the registered read pick, made through ``make`` beside other
-runs on the shared machine, under a load of about 9 to 14.
+this RTL, with the registered reserve gaps, made through ``make`` beside
+other runs on the shared machine.
 
 ==========  =========================================================  ============  =======
 Task        Result                                                     Engine        Time
 ==========  =========================================================  ============  =======
-``counts``  Proved, all but ``a_quota_no_starve``                      smtbmc yices  137 s
-``starve``  Proved, ``a_quota_no_starve`` with the other five assumed  smtbmc yices  25 s
-``induct``  Proved, all six assertions                                 smtbmc yices  1,665 s
-``bmc``     Bounded, depth 14, no counterexample                       abc bmc3      564 s
+``counts``  Proved, all but ``a_quota_no_starve``                      smtbmc yices  164 s
+``starve``  Proved, ``a_quota_no_starve`` with the other five assumed  smtbmc yices  4 s
+``induct``  Proved, all six assertions                                 smtbmc yices  90 s
+``bmc``     Bounded, depth 14, no counterexample                       abc bmc3      631 s
 ==========  =========================================================  ============  =======
 
 The induction closed once ``a_quota_rows`` was added. Without it the
@@ -892,7 +892,8 @@ step 5, so a partition below its minimum is refused while another partition
 holds more than its own. With the flags after a bind of another partition
 taken from the binding partition's own version, the fault of section 7, the
 induction step of ``starve`` fails, while ``bmc`` finds no counterexample to
-depth 14 on this RTL.
+depth 14. Both copies were made on the RTL before the registered reserve
+gaps and were not made again.
 
 The ``pdr`` task gave no result in 15 minutes on the RTL before the
 registered pick and was not run again. It is kept by hand.
