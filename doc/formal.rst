@@ -612,9 +612,9 @@ Run                  Result                                Time
 ===================  ====================================  =====
 
 With every run side by side (``make -j8``, as CI runs it) the target takes
-as long as its longest run, ``formal_safety``, which took 92 to 446 s in the
-runs of this release depending on the load. ``part_cut_induct`` took 57 to
-472 s without ``a_conf_miss``. With ``a_conf_miss`` assumed, its induction
+as long as its longest run, ``formal_safety`` or ``part_cut_induct``. In
+the runs of this release ``formal_safety`` took 92 to 446 s depending on the
+load, and ``part_cut_induct`` 57 to 472 s without ``a_conf_miss``. With ``a_conf_miss`` assumed, its induction
 step was still open after 4 minutes on this RTL and was stopped.
 Before the bound checker was limited to the bound runs, the induction step
 of ``part_cut_induct`` stayed open in four runs of 12 to 15 minutes.
