@@ -8,32 +8,31 @@
 # port, and syn/dbl_top.sdc turns it into port delays. make pnr checks
 # that the RTL below is the one it lays out.
 
-# RTL 3c24c82
+# RTL d3918b8
 
 set budget_inputs {
    345 {i_req[25] i_req[26]}
    355 {i_reloc_idx_dom[0]}
    360 {i_reloc_idx_dom[1]}
    365 {i_req[27]}
-   370 {i_reloc_idx_dom[2] i_req[32]}
+   370 {i_reloc_idx_dom[2]}
    375 {i_reloc_idx_dom[7] i_req[28] i_req[30]}
-   380 {i_reloc_idx_dom[3] i_reloc_idx_dom[5]}
-   390 {i_reloc_idx_dom[4]}
-   400 {i_req[29]}
+   380 {i_reloc_idx_dom[3] i_reloc_idx_dom[5] i_req[32]}
+   390 {i_reloc_idx_dom[4] i_req[29]}
    405 {i_req[31]}
    410 {i_reloc_idx_dom[6]}
    420 {i_req[56]}
    425 {i_reloc_idx_addr[23] i_reloc_idx_addr[24] i_reloc_idx_valid i_req[35]}
-   430 {i_reloc_idx_addr[2] i_reloc_idx_addr[10] i_reloc_idx_addr[22] i_reloc_idx_addr[31] i_req[50] i_req[57]}
-   435 {i_reloc_idx_addr[0] i_reloc_idx_addr[8] i_reloc_idx_addr[17] i_reloc_idx_addr[21] i_reloc_idx_addr[26] i_reloc_idx_addr[37] i_req[33] i_req[41] i_req[43] i_req[44] i_req[54] i_req[70]}
-   440 {i_reloc_idx_addr[4] i_reloc_idx_addr[11] i_req[34] i_req[37] i_req[38] i_req[42] i_req[55] i_req[59] i_req[64] i_req[65]}
-   445 {i_reloc_idx_addr[1] i_reloc_idx_addr[5] i_reloc_idx_addr[6] i_reloc_idx_addr[7] i_reloc_idx_addr[16] i_reloc_idx_addr[25] i_reloc_idx_addr[32] i_reloc_idx_addr[38] i_req[39] i_req[40] i_req[49] i_req[58] i_req[63] i_req[71]}
-   450 {i_reloc_idx_addr[30] i_req[36] i_req[74]}
-   455 {i_reloc_idx_addr[3] i_reloc_idx_addr[9] i_req[47] i_req[51]}
-   460 {i_reloc_idx_addr[14] i_reloc_idx_addr[15] i_reloc_idx_addr[18] i_reloc_idx_addr[39] i_req[48] i_req[60] i_req[61] i_req[67] i_req[69]}
-   465 {i_reloc_idx_addr[27] i_reloc_idx_addr[29] i_reloc_idx_addr[35] i_reloc_idx_addr[36] i_reloc_idx_addr[41] i_req[46] i_req[52] i_req[72] i_req[73]}
-   470 {i_reloc_idx_addr[19] i_req[62]}
-   475 {i_reloc_idx_addr[28] i_reloc_idx_addr[34] i_reloc_idx_addr[40] i_req[68]}
+   430 {i_reloc_idx_addr[2] i_reloc_idx_addr[10] i_reloc_idx_addr[22] i_reloc_idx_addr[31] i_req[50] i_req[57] i_req[59] i_req[64]}
+   435 {i_reloc_idx_addr[0] i_reloc_idx_addr[8] i_reloc_idx_addr[17] i_reloc_idx_addr[21] i_reloc_idx_addr[26] i_reloc_idx_addr[37] i_req[33] i_req[41] i_req[43] i_req[54]}
+   440 {i_reloc_idx_addr[4] i_reloc_idx_addr[11] i_req[34] i_req[37] i_req[42] i_req[49] i_req[55] i_req[65]}
+   445 {i_reloc_idx_addr[1] i_reloc_idx_addr[5] i_reloc_idx_addr[6] i_reloc_idx_addr[7] i_reloc_idx_addr[16] i_reloc_idx_addr[25] i_reloc_idx_addr[32] i_reloc_idx_addr[38] i_req[39] i_req[40] i_req[44] i_req[58] i_req[63] i_req[70] i_req[71]}
+   450 {i_reloc_idx_addr[30] i_req[36] i_req[38] i_req[74]}
+   455 {i_reloc_idx_addr[3] i_reloc_idx_addr[9] i_req[47] i_req[73]}
+   460 {i_reloc_idx_addr[14] i_reloc_idx_addr[15] i_reloc_idx_addr[18] i_reloc_idx_addr[39] i_req[48] i_req[51] i_req[61] i_req[62] i_req[67] i_req[69] i_req[72]}
+   465 {i_reloc_idx_addr[27] i_reloc_idx_addr[29] i_reloc_idx_addr[35] i_reloc_idx_addr[36] i_reloc_idx_addr[41] i_req[46] i_req[52] i_req[60] i_req[68]}
+   470 {i_reloc_idx_addr[19]}
+   475 {i_reloc_idx_addr[28] i_reloc_idx_addr[34] i_reloc_idx_addr[40]}
    480 {i_reloc_idx_addr[13] i_reloc_idx_addr[20]}
    485 {i_req[45] i_req[53] i_req[66]}
    490 {i_reloc_idx_addr[12]}
@@ -94,11 +93,11 @@ set budget_inputs {
   1220 {i_conflict_count[31]}
   1310 {i_key_data[30]}
   1315 {i_key_data[0] i_key_data[1] i_key_data[2] i_key_data[3] i_key_data[4] i_key_data[5] i_key_data[6] i_key_data[7] i_key_data[8] i_key_data[9] i_key_data[10] i_key_data[11] i_key_data[12] i_key_data[13] i_key_data[14] i_key_data[15] i_key_data[16] i_key_data[17] i_key_data[18] i_key_data[19] i_key_data[20] i_key_data[21] i_key_data[22] i_key_data[23] i_key_data[24] i_key_data[25] i_key_data[26] i_key_data[27] i_key_data[28] i_key_data[29] i_key_data[31]}
-  1320 {i_req[10]}
-  1325 {i_req[1] i_req[3] i_req[7] i_req[11] i_req[12] i_req[13] i_req[15] i_req[17] i_req[22] i_req[23] i_req[24] i_req[75] i_req[77] i_req[78] i_req[79] i_req[80] i_req[81] i_req[82]}
-  1335 {i_req[0] i_req[2] i_req[4] i_req[5] i_req[6] i_req[8] i_req[9] i_req[14] i_req[16] i_req[18] i_req[19] i_req[20] i_req[21] i_req[76]}
+  1320 {i_req[11]}
+  1325 {i_req[0] i_req[1] i_req[12] i_req[13] i_req[14] i_req[15] i_req[17] i_req[18] i_req[19] i_req[21] i_req[22] i_req[23] i_req[24] i_req[75] i_req[77] i_req[79] i_req[80] i_req[81] i_req[82]}
+  1335 {i_req[2] i_req[3] i_req[4] i_req[5] i_req[6] i_req[7] i_req[8] i_req[9] i_req[10] i_req[16] i_req[20] i_req[76] i_req[78]}
   1370 {i_clear_done}
-  1410 {i_wbb_empty}
+  1545 {i_wbb_empty}
   1990 {i_ready}
 }
 
@@ -125,7 +124,7 @@ set budget_outputs {
   1165 {o_shadow_committed}
   1220 {o_conflict_clear}
   1305 {o_refresh_busy}
-  1390 {o_ready}
+  1385 {o_ready}
   1455 {o_key_request}
   1480 {o_reloc_set[0] o_reloc_set[1] o_reloc_set[2] o_reloc_set[3] o_reloc_set[4] o_reloc_set[5] o_reloc_set[6] o_set[6]}
   1540 {o_set[3] o_set[5]}
