@@ -15,7 +15,7 @@ to 6 is the static timing of the synthesized netlist with estimated wires and
 an ideal clock. The reset input is not timed before placement.
 
 Two builds were synthesized, and the figures of sections 2 to 4 and of the
-first rows of section 6 come from one run of each on RTL ``3c24c82`` (the
+first rows of section 6 come from one run of each on RTL ``d3918b8`` (the
 last commit that changed ``rtl/``):
 
 - the full-size slice, by ``make synth`` from ``rtl/dbl_full.f``
@@ -29,9 +29,13 @@ is in ps, and a path is named by its start and end registers.
 2. Full-Size Slice
 ==================
 
-The full-size build has 378,816 cells and 466 macros. Its worst slack is
-+21.4 ps, in ``u_mshr``, and no path misses the clock. The table below gives
-the figures of each unit from ``make synth``.
+The full-size build has 381,151 cells and 466 macros. Its worst slack is
++9.1 ps, in ``u_mshr``, and no path misses the clock. The worst path starts
+at the read entry of ``dbl_mshr`` (``u_mshr.r_ent_r``), passes through the
+read-beat ready of ``dbl_data``, which synthesis merged into the top, and
+ends in the quota flags of the read issue
+(``u_mshr.u_ent.u_read.quota_above_r``). The table below gives the figures
+of each unit from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -44,49 +48,49 @@ the figures of each unit from ``make synth``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 66,868
+     - 67,010
      - 8,674
      - 10 fakeregfile_64x64
-     - 176
-     - ``u_ingress.u_queue.succ_valid_r[28]``
+     - 156
+     - ``u_ingress.u_queue.succ_valid_r[20]``
    * - ``u_idx``
-     - 5,413
+     - 5,317
      - 1,073
      - none
-     - 90
-     - ``u_idx.g_skew[0].u_perm.stage1_r[24]``
+     - 291
+     - ``u_idx.g_skew[1].u_perm.stage1_r[35]``
    * - ``u_tag``
-     - 60,372
+     - 60,266
      - 3,292
      - 48 fakeram7_2048x39
-     - 86
-     - ``u_tag.u_ram.g_skew[1].g_way[4].u_ram.g_macro.u_hold.read_r``
+     - 165
+     - ``u_tag.u_ram.g_skew[0].g_way[3].u_ram.g_macro.u_hold.read_r``
    * - ``u_repl``
-     - 19,673
+     - 19,730
      - 3,735
      - 130 fakeregfile_128x64
-     - 240
-     - ``u_repl.u_draw.gen_count_r[41]``
+     - 75
+     - ``u_repl.u_exec.pair_r[107]``
    * - ``u_mshr``
-     - 108,907
-     - 12,689
+     - 110,152
+     - 12,784
      - 7 fakeregfile_32x46
-     - 21
-     - ``u_mshr.u_ent.u_step.phase_r[37][1]``
+     - 9
+     - ``u_mshr.u_ent.u_read.quota_above_r[3]``
    * - ``u_data``
-     - 91,290
+     - 92,302
      - 10,503
      - 256 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 345
-     - ``u_data.g_bank[1].g_half[0].u_ram.g_macro.g_row[27].g_col[0].g_256x256.u_macro.ce_in``
+     - 254
+     - ``u_data.g_bank[1].g_half[0].u_ram.g_macro.g_row[8].g_col[0].g_256x256.u_macro.ce_in``
    * - ``u_csr``
-     - 10,848
+     - 10,829
      - 2,414
      - none
-     - 585
+     - 614
      - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 15,445
+     - 15,545
      - 
      - 
      - 
@@ -95,9 +99,11 @@ the figures of each unit from ``make synth``.
 3. 128 KB Slice
 ===============
 
-The 128 KB build has 309,130 cells and 78 macros. Its worst slack is
-+13.9 ps, in ``u_mshr``, and no path misses the clock. The table below
-gives the figures of each unit from ``make synth-layout``.
+The 128 KB build has 309,895 cells and 78 macros. Its worst slack is
++15.8 ps, in ``u_mshr``, and no path misses the clock. The worst path starts
+at the decision register of ``dbl_tag`` (``u_tag.u_dec.dec_r``) and ends in
+the phase registers of the miss entries (``u_mshr.u_ent.u_step.phase_r``).
+The table below gives the figures of each unit from ``make synth-layout``.
 
 .. list-table::
    :header-rows: 1
@@ -110,49 +116,49 @@ gives the figures of each unit from ``make synth-layout``.
      - Slack
      - Worst endpoint
    * - ``u_ingress``
-     - 66,831
+     - 66,653
      - 8,674
      - 10 fakeregfile_64x64
-     - 248
-     - ``u_ingress.u_queue.succ_valid_r[19]``
+     - 294
+     - ``u_ingress.u_queue.succ_valid_r[42]``
    * - ``u_idx``
-     - 5,224
+     - 5,226
      - 1,041
      - none
-     - 189
-     - ``u_idx.g_skew[1].u_perm.stage1_r[2]``
+     - 209
+     - ``u_idx.g_skew[0].u_perm.stage1_r[16]``
    * - ``u_tag``
-     - 48,354
+     - 48,307
      - 2,956
      - 24 fakeram7_128x64
-     - 169
-     - ``u_tag.d_count_tie_r``
+     - 320
+     - ``u_tag.cmp_addr_r[23]``
    * - ``u_repl``
-     - 14,306
+     - 14,227
      - 3,511
      - 6 fakeregfile_128x64
-     - 179
-     - ``u_repl.u_exec.pair_r[76]``
+     - 383
+     - ``u_repl.u_draw.gen_count_r[41]``
    * - ``u_mshr``
-     - 107,519
-     - 12,521
+     - 108,652
+     - 12,617
      - 7 fakeregfile_32x46
-     - 14
-     - ``u_mshr.u_ent.u_chain.inflight_r[20][5]``
+     - 16
+     - ``u_mshr.u_ent.u_step.phase_r[2][0]``
    * - ``u_data``
-     - 41,179
+     - 41,042
      - 10,191
      - 16 fakeram7_256x256, 9 fakeregfile_128x64, 6 fakeregfile_32x46
-     - 537
-     - ``u_data.fwd1_data_r[59]``
+     - 332
+     - ``u_data.fwd1_data_r[24]``
    * - ``u_csr``
-     - 10,989
+     - 10,961
      - 2,410
      - none
-     - 564
-     - ``u_csr.u_walk.fill_clear_r``
+     - 546
+     - ``u_csr.u_walk.rd_out_r[2]``
    * - ``top``
-     - 14,728
+     - 14,827
      - 
      - 
      - 
@@ -168,14 +174,14 @@ below gives the worst slack of the paths that end in the stage registers of
 =====================================  ==============  =====================
 Stage                                  ``make synth``  ``make synth-layout``
 =====================================  ==============  =====================
-Stage 1, rounds 0 to 2 (``stage1_r``)  90              189
-Stage 2, rounds 3 to 5 (``stage2_r``)  764             806
+Stage 1, rounds 0 to 2 (``stage1_r``)  291             209
+Stage 2, rounds 3 to 5 (``stage2_r``)  722             824
 =====================================  ==============  =====================
 
 Stage 1 starts at the conflict engine state of ``dbl_tag``
 (``u_tag.u_conf.state_r``) and stage 2 at the tweak register of stage 1
-(``tweak1_r``). Both stages meet the clock, stage 1 of the full-size build
-with the least margin (90 ps).
+(``tweak1_r``). Both stages meet the clock, stage 1 of the 128 KB build with
+the least margin (209 ps).
 
 5. Timing Changes
 =================
@@ -700,21 +706,21 @@ synthesized for its run, which ``make pnr`` records in
 ``build/pnr/NAME/rtl_commit``. A run from RTL with local changes is marked
 ``-dirty`` there. Every unit of the table meets sign-off, with the budgets
 of section 7.1 derived from the same RTL. The wall times of the runs, at
-three threads each with two units at a time on a shared machine, were 63 s
-(``dbl_idx``) to 534 s (``dbl_mshr``), each with its synthesis.
+three threads each with two units at a time on a shared machine, were 38 s
+(``dbl_idx``) to 277 s (``dbl_mshr``), each with its synthesis.
 
 .. pnr-table-start
 
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
 Unit             RTL          Cells    Area (um2)  Util. (%)  Setup WC  TNS WC  Setup BC  TNS BC  Hold  DRC  Unrouted  Result
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
-``dbl_ingress``  ``3c24c82``  68,198   11,816      42.9       145.6     0.0     274.7     0.0     23.0  0    0         met
-``dbl_idx``      ``3c24c82``  6,104    896         42.4       209.9     0.0     281.4     0.0     24.7  0    0         met
-``dbl_tag``      ``3c24c82``  50,812   14,976      40.9       148.5     0.0     219.2     0.0     22.0  0    0         met
-``dbl_repl``     ``3c24c82``  18,381   4,404       42.5       130.2     0.0     229.5     0.0     21.6  0    0         met
-``dbl_mshr``     ``3c24c82``  110,339  15,501      43.4       82.8      0.0     249.3     0.0     25.0  0    0         met
-``dbl_data``     ``3c24c82``  45,418   56,571      41.8       73.7      0.0     208.9     0.0     23.1  0    0         met
-``dbl_csr``      ``3c24c82``  11,760   1,732       45.2       146.0     0.0     228.8     0.0     21.8  0    0         met
+``dbl_ingress``  ``d3918b8``  68,309   12,143      44.1       155.4     0.0     278.6     0.0     24.2  0    0         met
+``dbl_idx``      ``d3918b8``  6,110    896         42.4       213.5     0.0     281.4     0.0     22.6  0    0         met
+``dbl_tag``      ``d3918b8``  50,856   14,835      40.6       159.3     0.0     232.5     0.0     22.7  0    0         met
+``dbl_repl``     ``d3918b8``  18,390   4,385       42.3       144.8     0.0     232.8     0.0     22.5  0    0         met
+``dbl_mshr``     ``d3918b8``  110,991  15,852      44.1       69.7      0.0     259.3     0.0     26.7  0    0         met
+``dbl_data``     ``d3918b8``  45,692   56,575      41.8       101.2     0.0     171.2     0.0     20.4  0    0         met
+``dbl_csr``      ``d3918b8``  11,831   1,731       45.1       139.8     0.0     224.7     0.0     21.1  0    0         met
 ===============  ===========  =======  ==========  =========  ========  ======  ========  ======  ====  ===  ========  ======
 
 .. pnr-table-end
@@ -768,23 +774,24 @@ ports.
 
 The table below gives the figures of ``make pnr-assembly`` on the layouts of
 section 7.3 (``build/assembly/WC.log`` and ``BC.log``). The worst path
-between units at WC runs from the read entry of ``dbl_mshr``
-(``u_mshr.r_ent_r``) over ``i_rbeat`` into a data macro of ``dbl_data``. The
-loop from ``dbl_mshr`` through the read-beat ready of ``dbl_data`` and back
-into the read issue of ``dbl_mshr`` has more than 434 ps there. The
-balancing latencies range from 0 ps (``dbl_data``) to 384 ps (``dbl_idx``) at
-WC.
+between units at WC is the loop that starts at the read entry of
+``dbl_mshr`` (``u_mshr.r_ent_r``), goes over ``i_rbeat`` into ``dbl_data``
+and comes back through its read-beat ready into the AXI4 read register of
+``dbl_mshr`` (``u_mshr.r_err_r``). The worst path between registers at WC
+lies inside ``dbl_mshr`` and ends in the write-back order
+(``u_mshr.u_wbb.u_order.mem_r``). The balancing latencies range from 0 ps
+(``dbl_data``) to 420 ps (``dbl_idx``) at WC.
 
 ==============================================  ===========  ===========
 Figure                                          WC           BC
 ==============================================  ===========  ===========
-Worst setup slack behind inputs from units      411.8 ps     1,442.6 ps
-Worst hold slack behind inputs from units       131.7 ps     57.0 ps
-Worst setup slack between registers             383.0 ps     1,442.6 ps
-Worst hold slack between registers              34.7 ps      26.0 ps
-Tree latency at the reference flops             86 to 470    51 to 255
+Worst setup slack behind inputs from units      446.9 ps     1,491.4 ps
+Worst hold slack behind inputs from units       131.1 ps     59.8 ps
+Worst setup slack between registers             347.0 ps     1,482.2 ps
+Worst hold slack between registers              36.4 ps      26.8 ps
+Tree latency at the reference flops             84 to 503    50 to 289
                                                 ps           ps
-Wall time                                       59 s         67 s
+Wall time                                       27 s         27 s
 ==============================================  ===========  ===========
 
 8. Equivalence and Gate-Level Simulation
@@ -793,7 +800,7 @@ Wall time                                       59 s         67 s
 The synthesized 128 KB build and the seven routed units were proved equal to
 their RTL, and the synthesized netlist ran one top-level test from unknown
 register values with the ASAP7 cell models. The last runs were made on RTL
-3c24c82. The RTL is named here by the last commit that changed ``rtl/``. These runs are outside CI, and
+d3918b8. The RTL is named here by the last commit that changed ``rtl/``. These runs are outside CI, and
 ``tools/README.rst`` gives the tool behind each step. Sections 8.3 and 8.4
 give the results.
 
@@ -901,8 +908,8 @@ place (an x of the RTL is a don't care). The RTL of the 128 KB build reads x
 in two kinds of place: the default of case selections that have none, and the
 reads indexed by a miss-entry number in ``dbl_mshr``. With 40 miss entries a
 6-bit index can pass the end of an entry array, and the RTL reads x there.
-There are 18 such reads, in ``dbl_mshr_ent``, ``dbl_mshr_step``,
-``dbl_mshr_chain`` and ``dbl_mshr_retire``. Every index that reaches them
+There are 18 such reads, in ``dbl_mshr_ent``, ``dbl_mshr_chain`` and
+``dbl_mshr_retire``. Every index that reaches them
 stays below 40 by construction or by the assertion ``a_ent_range`` of
 ``dbl_mshr``, so the value read past the end is never used. Note that the
 proof would not find a fault that let such an index pass 39. That is left to
@@ -918,10 +925,11 @@ against that netlist with the stages as hints, and that netlist against the
 routed one.
 
 The table below gives the proofs run by ``make eqcheck-slice`` and
-``make eqcheck-unit-NAME``, at two threads on a shared machine, with their
-wall time. Each unit row gives the RTL against the unit synthesis first and
-the unit synthesis against the routed netlist second. The cell counts of the
-units are those of the unit synthesis.
+``make eqcheck-unit-NAME`` on a shared machine, with their wall time. The
+proofs of RTL d3918b8 ran at four threads and the others at two. Each unit
+row gives the RTL against the unit synthesis first and the unit synthesis
+against the routed netlist second. The cell counts of the units are those of
+the unit synthesis.
 
 ===============  =======  ========================  ====  ===========
 Proof            RTL      Netlist                   Exit  Wall time
@@ -945,19 +953,27 @@ Proof            RTL      Netlist                   Exit  Wall time
 ``dbl_repl``     3c24c82  18,381 cells, 6 macros    0, 0  12 s, 6 s
 ``dbl_data``     3c24c82  45,418 cells, 31 macros   0, 0  26 s, 4 s
 ``dbl_mshr``     3c24c82  110,339 cells, 7 macros   0, 0  63 s, 15 s
+128 KB slice     d3918b8  309,895 cells, 78 macros  0     88 s
+``dbl_idx``      d3918b8  6,110 cells               0, 0  1 s, 1 s
+``dbl_csr``      d3918b8  11,831 cells              0, 0  4 s, 1 s
+``dbl_tag``      d3918b8  50,856 cells, 24 macros   0, 0  7 s, 2 s
+``dbl_ingress``  d3918b8  68,309 cells, 10 macros   0, 0  19 s, 4 s
+``dbl_repl``     d3918b8  18,390 cells, 6 macros    0, 0  4 s, 1 s
+``dbl_data``     d3918b8  45,692 cells, 31 macros   0, 0  8 s, 1 s
+``dbl_mshr``     d3918b8  110,991 cells, 7 macros   0, 0  23 s, 5 s
 ===============  =======  ========================  ====  ===========
 
-The unit proofs of RTL 3c24c82 take the layouts of section 7.3, made with
+The unit proofs of RTL d3918b8 take the layouts of section 7.3, made with
 the port budgets of that RTL, and the synthesis of each unit gave the netlist
 of its layout byte for byte, as the first step requires. The slice netlist of
-RTL 3c24c82 is byte for byte that of ``make synth-layout``. The unit proofs
-of RTL 3eff2c6 in the table took the layouts made before the port budgets,
-those of ``dbl_ingress``, ``dbl_idx``, ``dbl_tag`` and ``dbl_csr`` from RTL
-ffb1dfa. All seven units also passed both steps on RTL 92edb31, 7a02ce7 and
-1be8ff8 with the layouts of those RTLs, and on RTL 3eff2c6 with its layouts
-under the port budgets. On RTL 3c24c82 the seven unit runs took 366 s in all
-with their syntheses, and the slice run 427 s with its synthesis and the
-gate-level test.
+RTL d3918b8 is byte for byte that of ``make synth-layout``. On RTL d3918b8
+the seven unit runs took 125 s in all with their syntheses, and the slice run
+162 s with its synthesis. The unit proofs of RTL 3c24c82 took the layouts of
+that RTL under its own port budgets. Those of RTL 3eff2c6 took the layouts
+made before the port budgets, where ``dbl_ingress``, ``dbl_idx``, ``dbl_tag``
+and ``dbl_csr`` were laid out from RTL ffb1dfa. All seven units also passed
+both steps on RTL 92edb31, 7a02ce7 and 1be8ff8 with the layouts of those
+RTLs, and on RTL 3eff2c6 with its layouts under the port budgets.
 
 Before the don't-care rule, the slice proof on RTL 92edb31 ended without an
 answer after 949 s (exit 2), with 659 register bits of the RTL reported
@@ -996,9 +1012,9 @@ the first edge with reset released. The control outputs are ``o_req_ready``,
 ``o_axi_arvalid``, ``o_axi_rready``, ``o_apb_pready``, ``o_apb_pslverr`` and
 ``o_irq``.
 
-The table below gives the result of the run on RTL 3c24c82. The runs on RTL
-92edb31, 7a02ce7, 1be8ff8 and 3eff2c6 also passed, with 10,355 to 10,425
-cycles and the same number of responses.
+The table below gives the result of the run on RTL d3918b8. The runs on RTL
+92edb31, 7a02ce7, 1be8ff8, 3eff2c6 and 3c24c82 also passed, with 10,355 to
+10,425 cycles and the same number of responses.
 
 =================================  ========================================
 Figure                             Result
@@ -1007,7 +1023,7 @@ Exit status                        0, test passed
 Cycles                             10,399
 Responses checked                  1,834
 Cycles with an unknown control     1 in reset, 0 after its release
-Wall time                          29 s (after synthesis)
+Wall time                          8 s (after synthesis)
 =================================  ========================================
 
 The netlist has no internal names of the RTL, so the testbench built with
